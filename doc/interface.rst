@@ -1,0 +1,1025 @@
+Aegirine-SF interface specification
+===================================
+
+Aegirine-SF connects one socket's last-level cache (LLC) and memory to the
+links towards the other sockets of a two-to-four-socket system. Each socket has
+one bridge, which is both the socket's requester agent and the home agent for
+the memory behind it. The bridge keeps an inclusive filter of 8,192 entries,
+each covering a 4 KB region, so it can send misses to regions that no other
+socket holds with no snoops, and answer incoming snoops to absent lines without
+the LLC.
+
+This document specifies everything that is visible at the ports and registers,
+and the interfaces between the eight units of the design. The testbench and the
+reference model are written from it.
+
+Clock and reset
+---------------
+
+The block has one clock (``clk``, 600 MHz in the reference ASAP7 flow) and one
+active-low asynchronous reset (``rst_n``). The reset is deasserted internally
+through a two-stage synchronizer, so internal logic leaves reset on the second
+rising edge of ``clk`` after ``rst_n`` rises.
+
+After reset the filter is invalidated by an initialization walk of 256 cycles
+(all four banks in parallel). Every ready output of an input channel
+(``llc_req_ready``, ``llc_wb_ready``, ``llc_snp_rsp_ready``, ``mem_rsp_ready``
+and ``lnk_rx_ready``) is low while the block is in reset and until the walk has
+finished, and no output channel is valid then. The APB slave is usable in the
+first cycle after ``rst_n`` rises. ``STATUS.INIT_DONE`` reads 1 once the walk has
+finished.
+
+A reset returns the whole block to its reset state: every tracker is free, the
+filter is invalid, credits are reinitialized over the links and the registers
+take their reset values. A system is normally reset as a whole. A lone socket
+may be reset only after it has left the system and while no other socket sends
+it traffic, and only if it homes no memory in use.
+
+Ports
+-----
+
+Every channel is a valid/ready channel. A transfer takes place on a rising
+edge of ``clk`` where both valid and ready are high. Once valid is raised, the
+sender must keep valid and the payload stable until the transfer. Ready may
+depend on valid. Widths are in bits. A line is 64 bytes and moves as one
+512-bit beat, byte 0 in bits 7:0.
+
+.. list-table:: Top-level ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous reset, active low
+   * - ``socket_id``
+     - in
+     - 2
+     - Strap, this socket's number
+   * - ``socket_present``
+     - in
+     - 4
+     - Strap, reset value of the member-socket mask
+   * - ``llc_req_valid``, ``llc_req_ready``
+     - in, out
+     - 1, 1
+     - LLC miss request
+   * - ``llc_req_opc``
+     - in
+     - 1
+     - 0 RdShared, 1 RdOwn
+   * - ``llc_req_addr``
+     - in
+     - 42
+     - Line address (PA[47:6])
+   * - ``llc_wb_valid``, ``llc_wb_ready``
+     - in, out
+     - 1, 1
+     - LLC eviction
+   * - ``llc_wb_opc``
+     - in
+     - 1
+     - 0 EvictClean, 1 WbDirty
+   * - ``llc_wb_addr``
+     - in
+     - 42
+     - Line address
+   * - ``llc_wb_data``
+     - in
+     - 512
+     - Line data (WbDirty only)
+   * - ``llc_rsp_valid``, ``llc_rsp_ready``
+     - out, in
+     - 1, 1
+     - Fill to the LLC
+   * - ``llc_rsp_addr``
+     - out
+     - 42
+     - Line address of the fill
+   * - ``llc_rsp_state``
+     - out
+     - 2
+     - Granted state, S (1) or E (2)
+   * - ``llc_rsp_data``
+     - out
+     - 512
+     - Line data
+   * - ``llc_snp_valid``, ``llc_snp_ready``
+     - out, in
+     - 1, 1
+     - Snoop to the LLC
+   * - ``llc_snp_opc``
+     - out
+     - 2
+     - 0 SnpShared, 1 SnpInv, 2 BackInv
+   * - ``llc_snp_addr``
+     - out
+     - 42
+     - Line address
+   * - ``llc_snp_tag``
+     - out
+     - 9
+     - Tag, returned in the response
+   * - ``llc_snp_rsp_valid``, ``llc_snp_rsp_ready``
+     - in, out
+     - 1, 1
+     - LLC snoop response
+   * - ``llc_snp_rsp_tag``
+     - in
+     - 9
+     - Tag of the snoop answered
+   * - ``llc_snp_rsp_state``
+     - in
+     - 2
+     - State the LLC found: I (0), S (1), E (2), M (3)
+   * - ``llc_snp_rsp_data``
+     - in
+     - 512
+     - Line data, meaningful when the state is M
+   * - ``mem_req_valid``, ``mem_req_ready``
+     - out, in
+     - 1, 1
+     - Memory request
+   * - ``mem_req_write``
+     - out
+     - 1
+     - 1 write, 0 read
+   * - ``mem_req_addr``
+     - out
+     - 42
+     - Line address
+   * - ``mem_req_tag``
+     - out
+     - 6
+     - Tag, returned in the response
+   * - ``mem_req_data``
+     - out
+     - 512
+     - Write data
+   * - ``mem_rsp_valid``, ``mem_rsp_ready``
+     - in, out
+     - 1, 1
+     - Memory response
+   * - ``mem_rsp_tag``
+     - in
+     - 6
+     - Tag of the request answered
+   * - ``mem_rsp_write``
+     - in
+     - 1
+     - 1 write acknowledge, 0 read data
+   * - ``mem_rsp_data``
+     - in
+     - 512
+     - Read data
+   * - ``lnk_tx_valid``, ``lnk_tx_ready``
+     - out, in
+     - 3, 3
+     - Transmit flit valid and ready, one bit per link port
+   * - ``lnk_tx_flit``
+     - out
+     - 768
+     - Transmit flits, port k in bits [256k+255:256k]
+   * - ``lnk_rx_valid``, ``lnk_rx_ready``
+     - in, out
+     - 3, 3
+     - Receive flit valid and ready, one bit per link port
+   * - ``lnk_rx_flit``
+     - in
+     - 768
+     - Receive flits, port k in bits [256k+255:256k]
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``paddr``
+     - in
+     - 12
+     - APB4 byte address
+   * - ``pwdata``, ``pstrb``, ``pprot``
+     - in
+     - 32, 4, 3
+     - APB4 write data, strobes, protection (ignored)
+   * - ``pready``, ``prdata``, ``pslverr``
+     - out
+     - 1, 32, 1
+     - APB4 response
+   * - ``irq``
+     - out
+     - 1
+     - Interrupt, level, active high
+
+Addresses and homes
+-------------------
+
+Physical addresses are 48 bits and every port carries line addresses
+(PA[47:6], 42 bits). A region is 4 KB and holds 64 lines. The region number is
+PA[47:12] and the line within the region is PA[11:6]. The filter bank is
+PA[13:12], the set is PA[21:14] and the tag is PA[47:22].
+
+The home socket of a line is ``HOME.MAP[PA[s+1:s]]``, where s is ``HOME.SHIFT``.
+Software must set s to 12 or more, so every line of a region has the same home,
+and must not change ``HOME`` while traffic runs.
+
+Link port k connects to the k-th other socket in ascending socket order. Socket
+1 of a two-socket system uses port 0 for socket 0, and socket 2 of a
+four-socket system uses ports 0, 1 and 2 for sockets 0, 1 and 3. Unused ports
+stay idle.
+
+LLC port
+--------
+
+The LLC issues RdShared (for a read) and RdOwn (for a write) on ``llc_req``,
+and WbDirty (with the line) or EvictClean on ``llc_wb`` when it evicts a line it
+holds. The bridge answers every read with one fill on ``llc_rsp``, which grants
+S or E. The LLC may turn E into M by writing, without telling the bridge. The
+bridge never grants M. Fills may return in any order, and the LLC matches a
+fill to its request by address.
+
+The bridge sends SnpShared, SnpInv and BackInv on ``llc_snp``, each with a tag
+that the LLC returns on ``llc_snp_rsp``. SnpShared leaves the line in S or I and
+returns the state found. SnpInv and BackInv leave the line in I and return the
+state found. A response whose state is M carries the line, and the LLC no
+longer holds it dirty. Responses to different lines may return in any order.
+
+These rules bind the LLC, and the testbench's LLC model keeps them.
+
+* The LLC has at most one read outstanding per line, and does not send a read
+  for a line until its eviction of that line has been accepted.
+* A line is installed when its fill is accepted. The LLC accepts every fill.
+* The LLC answers every snoop without waiting for any of its own requests.
+* Responses for one line return in the order in which the bridge sent the
+  snoops and BackInvs for that line.
+* A dirty line in the LLC's victim buffer whose WbDirty has not been presented
+  is given up to a snoop as dirty data, and its WbDirty is never sent.
+* While a WbDirty is presented and not accepted, the LLC holds the snoop
+  response for that line, and answers snoops to other lines meanwhile.
+* The LLC sends an eviction only for a line it holds, and sends WbDirty only for
+  a line in M.
+
+The bridge in turn never sends a snoop for a line while that line's fill is
+being delivered (``llc_rsp_valid`` high for that line and not yet accepted).
+
+Memory port
+-----------
+
+The home agent reads and writes whole lines on ``mem_req``. Every request is
+answered once on ``mem_rsp`` with its tag. A read returns the line, a write
+returns an acknowledge. Responses may return in any order. The bridge has at
+most one request outstanding per tag. Memory must give a read that follows an
+acknowledged write to the same line the written data.
+
+Link layer
+----------
+
+Each link port carries 256-bit flits in each direction. A flit is a header flit,
+an initialization flit or a data flit. The transmit side sends at most one flit
+per cycle per port, and the link delivers the flits of one direction in order.
+The receive side sinks one flit per cycle per port. It may lower
+``lnk_rx_ready`` for a few cycles while its unpacking queue is full, but never
+because a message waits for a tracker or a credit.
+
+.. list-table:: Header flit
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 1:0
+     - type
+     - 1 header, 2 initialization, 0 and 3 reserved
+   * - 81:2
+     - slot 0
+     - Message slot (below)
+   * - 161:82
+     - slot 1
+     - Message slot
+   * - 241:162
+     - slot 2
+     - Message slot
+   * - 244:242
+     - rd credit
+     - Read request credits returned
+   * - 247:245
+     - wb credit
+     - Writeback request credits returned
+   * - 250:248
+     - snp credit
+     - Snoop credits returned
+   * - 255:251
+     - reserved
+     - Zero
+
+A header flit carries up to three messages, in slots 0, 1 and 2 in the order
+they were sent, and may carry credit returns with no message. Each data-class
+message in a header flit is followed by two data flits holding its line (bits
+255:0 first, then bits 511:256), in slot order and directly after the header
+flit, with no other flit in between.
+
+.. list-table:: Initialization flit
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 1:0
+     - type
+     - 2
+   * - 6:2
+     - rd credits
+     - Read request credits granted (16)
+   * - 11:7
+     - wb credits
+     - Writeback request credits granted (8)
+   * - 16:12
+     - snp credits
+     - Snoop credits granted (16)
+   * - 18:17
+     - socket
+     - Sender's socket number
+   * - 255:19
+     - reserved
+     - Zero
+
+.. list-table:: Message slot (80 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 0
+     - vld
+     - Slot holds a message
+   * - 4:1
+     - opc
+     - Opcode
+   * - 46:5
+     - addr
+     - Line address
+   * - 53:47
+     - rid
+     - Requester tracker
+   * - 59:54
+     - hid
+     - Home tracker, or blocked-line entry in CompData and CompAck
+   * - 61:60
+     - soc
+     - Requester socket
+   * - 65:62
+     - set
+     - Socket mask: snoop set in a request, region-present vector in CompData
+   * - 67:66
+     - st
+     - Line state: granted in CompData, found in SnpRsp and SnpData
+   * - 68
+     - flg
+     - Replay in a read request, region present in SnpRsp and SnpData,
+       cancelled in WbData
+   * - 79:69
+     - reserved
+     - Zero
+
+.. list-table:: Messages
+   :header-rows: 1
+
+   * - Opcode
+     - Name
+     - Class
+     - From, to
+     - Fields used
+   * - 0
+     - RdShared
+     - REQ (read credit)
+     - requester, home
+     - addr, rid, soc, set, flg
+   * - 1
+     - RdOwn
+     - REQ (read credit)
+     - requester, home
+     - addr, rid, soc, set, flg
+   * - 2
+     - WbReq
+     - REQ (writeback credit)
+     - requester, home
+     - addr, rid, soc
+   * - 3
+     - SnpShared
+     - SNP
+     - home, snooped socket
+     - addr, hid, soc
+   * - 4
+     - SnpInv
+     - SNP
+     - home, snooped socket
+     - addr, hid, soc
+   * - 5
+     - SnpRsp
+     - RSP
+     - snooped socket, home
+     - addr, hid, st, flg
+   * - 6
+     - CompAck
+     - RSP
+     - requester, home
+     - addr, hid
+   * - 7
+     - WbGo
+     - RSP
+     - home, requester
+     - addr, rid, hid
+   * - 9
+     - CompData
+     - DAT
+     - home, requester
+     - addr, rid, hid, set, st, line
+   * - 10
+     - SnpData
+     - DAT
+     - snooped socket, home
+     - addr, hid, st, flg, line
+   * - 11
+     - WbData
+     - DAT
+     - requester, home
+     - addr, hid, flg, line
+
+Unused fields and reserved bits are sent as zero. Opcodes 8, 12 to 15 are
+reserved. A cancelled WbData still carries its two data flits, whose contents
+are ignored.
+
+Credits and ordering
+~~~~~~~~~~~~~~~~~~~~
+
+REQ messages are credited separately for reads and writebacks, and SNP
+messages are credited, per link port. A credit is a slot in the receiver's
+queue for that port and class (16 read, 8 writeback and 16 snoop slots per
+port), and is returned in a header flit when the message leaves the queue for a
+tracker. RSP and DAT messages carry no credits and are always sinkable, because
+every one of them is awaited by a tracker.
+
+Messages of one class between two sockets arrive in the order they were sent.
+Messages of different classes may overtake each other, and the transmit
+arbiter starves no class.
+
+Initialization
+~~~~~~~~~~~~~~
+
+After reset and the filter walk, each port sends an initialization flit that
+grants its full credits, and sends nothing else until it has received the
+peer's initialization flit. A port that is already up and receives an
+initialization flit (its peer was reset alone) discards its transmit credits
+for that port, takes the granted ones, and answers with an initialization flit
+of its own. ``LINK_STATUS`` shows which ports are up.
+
+Errors
+~~~~~~
+
+A flit with a reserved type, a slot with a reserved opcode, a credit return
+that would raise a count above its grant, a message that overflows a receive
+queue, and a response for a tracker that is not waiting for it are dropped,
+counted and captured in ``ERR_STATUS`` and ``ERR_INFO``, and raise ``irq`` when
+enabled.
+
+Protocol
+--------
+
+Reads
+~~~~~
+
+A read is accepted on ``llc_req`` when a tracker is free and ``REQ_EN`` is set.
+A read waits until every older tracker of the same line has retired, then
+looks up its region in the filter. The lookup gives the snoop set, and the
+tracker sends RdShared or RdOwn to the home of the line, locally or over a
+link, with the snoop set.
+
+.. list-table:: Snoop set of a local read
+   :header-rows: 1
+
+   * - Filter entry
+     - Snoop set
+   * - Filter disabled (broadcast mode)
+     - every other member socket
+   * - Miss (a new entry is allocated as Unknown)
+     - every other member socket
+   * - Unknown
+     - every other member socket
+   * - Shared
+     - the sharer sockets that are members
+   * - Private
+     - none
+
+The home serializes requests per line. When the line is free, the home reads
+memory and sends SnpShared (for RdShared) or SnpInv (for RdOwn) to every socket
+of the snoop set, including its own socket when named, and collects every
+response. At most one response carries dirty data. Dirty data replaces the
+memory data and is always written to memory before the line is released. The
+home answers with CompData.
+
+.. list-table:: Granted state
+   :header-rows: 1
+
+   * - Request
+     - Snoop responses
+     - Granted
+   * - RdOwn
+     - any
+     - E
+   * - RdShared
+     - every snooped socket found I, or none was snooped
+     - E
+   * - RdShared
+     - any snooped socket found S, E or M
+     - S
+
+The set field of CompData is the region-present vector: bit s is set when
+socket s was snooped and its response had the region-present bit set.
+
+The requester writes the line, delivers the fill on ``llc_rsp``, sends CompAck
+to the home after the fill has been accepted, issues a probe merge into its
+filter when the completion can change the entry, and retires. The home keeps
+the line blocked until CompAck has arrived and any memory write of that line
+has been acknowledged.
+
+Writebacks and clean evictions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+WbDirty is accepted into a tracker that keeps the line. The tracker clears the
+line's presence bit through the filter and sends WbReq to the home. The home
+answers WbGo when the line is its turn, and the tracker sends WbData and
+retires. The home writes the data to memory and releases the line after the
+acknowledge. The first snoop that finds the line in a writeback tracker before
+WbGo takes the data from it (the snoop response is SnpData, M) and the tracker
+is marked given. Later snoops find no data there, and the WbData is sent with
+the cancelled flag, so the home writes nothing. EvictClean clears the presence
+bit and sends nothing to the home.
+
+At least 8 trackers are kept for ``llc_wb`` and 4 for back-invalidation
+writebacks, so an eviction can always be accepted while reads fill the pool.
+
+Snoops
+~~~~~~
+
+A snoop arriving at a socket looks up its region. The snoop records its
+requester socket in the entry (Private becomes Shared). If the filter says the
+LLC may hold the line (presence bit, or the bit of a back-invalidation slot
+that holds the region), the snoop is sent to the LLC and the response reports
+what the LLC found. Otherwise the response is I without an LLC snoop. In both
+cases a writeback tracker that holds the line and has not given it supplies the
+data (SnpData, M), checked in the cycle that the LLC response is accepted or
+the lookup result arrives. A SnpInv clears the line's presence bit unless a
+read tracker of this socket for that line has looked up and not retired.
+
+The region-present bit of a snoop response is 1 when the entry is valid with
+any presence bit set, or any tracker of this socket is outstanding in the
+region, or a back-invalidation slot holds the region.
+
+Replay
+~~~~~~
+
+A snoop for region R on behalf of requester socket C marks every read tracker
+of the snooped socket in R that has looked up, has not yet received its
+completion, and whose snoop set excludes C. The mark is taken in the snoop's
+own last pipeline stage, so pipeline order decides the race with a lookup. A
+marked tracker drops its completion (no fill is delivered), still sends
+CompAck, and sends the request again with the broadcast snoop set and the
+replay flag set.
+
+Probe merge
+~~~~~~~~~~~
+
+For each snooped socket, a present bit in the completion sets its sharer bit,
+and an absent bit clears it unless a snoop from that socket was observed by
+the tracker during its lifetime. Unknown becomes Shared, or Private when the
+sharer vector ends empty.
+
+Filter entries
+--------------
+
+An entry holds a 26-bit tag, 64 presence bits, a 3-bit remote-sharer vector
+(bit i names the i-th other socket, in link port order) and a 2-bit region
+state, 95 bits in all, packed as {state, sharers, presence, tag} from the most
+significant bit down.
+
+.. list-table:: Region states
+   :header-rows: 1
+
+   * - Code
+     - State
+     - Meaning
+   * - 0
+     - Invalid
+     - Empty way
+   * - 1
+     - Unknown
+     - Allocated, nothing learned
+   * - 2
+     - Shared
+     - Some remote sockets may hold lines
+   * - 3
+     - Private
+     - No remote socket holds a line
+
+Filter rules, applied in pipeline order:
+
+1. A read that hits sets its line's presence bit. A read that misses allocates
+   a victim way as Unknown with that one presence bit set.
+2. A snoop from requester socket C to a valid entry sets C's sharer bit and
+   turns Private into Shared. A SnpInv clears the line's presence bit, except
+   as stated under Snoops.
+3. EvictClean and WbDirty clear the line's presence bit. If the region is held
+   by a back-invalidation slot instead, they clear the slot's bit.
+4. A probe merge applies the rule of its own section. It is issued only when it
+   can change the entry.
+5. An entry with no presence bits stays valid until it is replaced.
+
+A victim is chosen among the active ways that are not pinned: an Invalid way
+first, then the way with the fewest presence bits, with a rotating tie-break.
+An entry is pinned while a read tracker that looked it up is outstanding. A
+victim with presence bits moves to a free back-invalidation slot in the same
+cycle as the new entry is written. A victim with none is dropped. When no
+victim is available the read gets Retry and waits without occupying the
+pipeline until a tracker of that set retires or a slot frees, or at most 256
+cycles. A local read to a region held by a back-invalidation slot waits until
+the slot frees.
+
+Back-invalidation
+-----------------
+
+Each of 4 slots holds one victim region and its presence bits. It sends
+BackInv for each present line, one per cycle shared by the slots, and only when
+a writeback tracker has been reserved for that line. A dirty response moves
+the line into the reserved tracker in the cycle it is accepted, and the line
+then follows the writeback flow. A slot frees when every line is answered.
+Snoops to a slot's region are answered from the slot's presence bits.
+
+Where requests meet
+-------------------
+
+.. list-table:: Outcomes
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Two reads of one line at the home
+     - Served one after the other in arrival order at the home. The second is
+       snooped after the first has released the line.
+   * - A read and a writeback of one line at the home
+     - Served in arrival order. A WbReq that waits behind a read may lose its
+       data to that read's snoop, and its WbData is then cancelled.
+   * - A read and an eviction of one line at one requester
+     - The LLC sends the read only after the eviction is accepted. The read
+       looks up after the eviction's tracker has retired.
+   * - Two reads of one line at one requester
+     - Not allowed by the LLC port rules.
+   * - A snoop and a local read in one region
+     - Pipeline order decides. A read that looked up earlier is marked for
+       replay when its snoop set excludes the snoop's requester. A read that
+       looks up later sees the requester in the entry.
+   * - A snoop and a writeback tracker of the line
+     - The first snoop before WbGo takes the data. Later snoops get I.
+   * - A snoop and a BackInv of one line
+     - The LLC answers them in the order sent. A snoop answered I after the
+       BackInv finds the dirty data in the writeback tracker.
+   * - Requests from different sources to the home
+     - The order of different lines is free. Trackers are given round-robin
+       over the sources.
+   * - Fills, snoop responses and memory responses
+     - The order across lines and tags is free.
+
+Registers
+---------
+
+The APB4 slave decodes ``paddr[11:0]``, answers with no wait state
+(``pready`` high in the access phase) and ignores ``pprot``. Writes honour
+``pstrb``. An access to an unmapped address, a write to a read-only register,
+or a write of an illegal value answers with ``pslverr`` and changes nothing.
+
+.. list-table:: Register map
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0xAE650100
+     - Block identifier
+   * - 0x004
+     - HOME
+     - RW
+     - 0x0000E40C
+     - [5:0] SHIFT (12 to 46), [15:8] MAP, 2 bits per entry, entry i in
+       bits [9+2i:8+2i]
+   * - 0x008
+     - MODE_SHADOW
+     - RW
+     - see fields
+     - [0] FILTER_EN (1), [15:8] WAY_MASK (0xFF, never 0),
+       [19:16] MEMBERS (``socket_present``)
+   * - 0x00C
+     - MODE_ACTIVE
+     - RO
+     - see fields
+     - same fields as MODE_SHADOW, [31] EPOCH (0)
+   * - 0x010
+     - APPLY
+     - WO
+     - 0
+     - [0] write 1 to apply the shadow mode at the next epoch boundary
+   * - 0x014
+     - STATUS
+     - RO
+     - 0
+     - [0] INIT_DONE, [1] APPLY_PENDING, [2] PREV_EPOCH_DRAINED,
+       [3] SWEEP_BUSY, [4] DEPARTED, [5] READS_ACTIVE
+   * - 0x018
+     - REQ_EN
+     - RW
+     - 1
+     - [0] accept reads on ``llc_req``
+   * - 0x01C
+     - LEAVE
+     - RW
+     - 0
+     - [0] leave the system (refuse reads, drain, flush)
+   * - 0x020
+     - ERR_STATUS
+     - RW1C
+     - 0
+     - [0] FLIT, [1] CREDIT, [2] UNEXPECTED, [3] PROTOCOL
+   * - 0x024
+     - ERR_INFO
+     - RO
+     - 0
+     - first error since ERR_STATUS was clear: [1:0] port, [5:2] opcode,
+       [9:6] code, [31:10] low bits of the line address
+   * - 0x028
+     - IRQ_EN
+     - RW
+     - 0
+     - [3:0] enable per ERR_STATUS bit
+   * - 0x02C
+     - LINK_STATUS
+     - RO
+     - 0
+     - [2:0] port up
+   * - 0x100
+     - counters
+     - RO
+     - 0
+     - event counters, 32 bits each, wrapping
+
+``irq`` is high while ``ERR_STATUS & IRQ_EN`` is not zero.
+
+Unit interfaces
+---------------
+
+The top level ``aeg_top`` instantiates the reset synchronizer and the eight
+units, connected by name. Signals carry the prefix of the unit that drives
+them. Filter ops and link messages use the fixed records below.
+
+.. list-table:: Units
+   :header-rows: 1
+
+   * - Unit
+     - Contents
+   * - ``aeg_rqt``
+     - 96 requester trackers, line and region CAMs, replay, epoch tags,
+       pinned-way search, writeback trackers, requester line buffer
+   * - ``aeg_rfa``
+     - filter banks, op arbiter, pipeline P0 to P3 with same-set wait and
+       write-buffer forwarding, replacement, initialization walk
+   * - ``aeg_rse``
+     - next state of one filter set in P3, snoop set, presence answers
+   * - ``aeg_hom``
+     - 48 read and 16 writeback home trackers, blocked-line table, memory
+       port, home line buffer
+   * - ``aeg_snp``
+     - 48 snoop trackers, LLC snoop port and its arbitration with BackInv,
+       snoop responses
+   * - ``aeg_biv``
+     - 4 back-invalidation slots, sweeps
+   * - ``aeg_lnk``
+     - flit packing and unpacking, credits, receive queues, routing of
+       messages between units and ports, local loopback
+   * - ``aeg_cfg``
+     - APB4 registers, modes and epoch, error capture, counters
+
+Filter op record
+~~~~~~~~~~~~~~~~
+
+Every op channel into ``aeg_rfa`` carries a 67-bit op record.
+
+.. list-table:: Op record
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 3:0
+     - type
+     - 1 RdShared, 2 RdOwn, 3 EvictClean, 4 WbDirty, 5 merge, 6 SnpShared,
+       7 SnpInv, 8 way sweep, 9 departure sweep, 10 flush sweep
+   * - 45:4
+     - addr
+     - Line address. A sweep gives bank and set in line address bits 15:6.
+   * - 52:46
+     - id
+     - Source tracker (``aeg_rqt`` or ``aeg_snp``)
+   * - 54:53
+     - soc
+     - Requester socket of a snoop, departed socket of a departure sweep
+   * - 58:55
+     - mset
+     - Merge: snooped sockets
+   * - 62:59
+     - mpres
+     - Merge: region-present vector
+   * - 66:63
+     - mobs
+     - Merge: sockets whose snoops the tracker observed
+
+Op sources in falling priority: initialization (internal), ``rqt_mrg``,
+``snp_op``, ``rqt_req_op``, ``rqt_rpl``, ``biv_swp``. A waiting source other
+than the highest is granted within 16 cycles. ``rqt_cancel_p1`` kills the op in
+P1 when it came from ``rqt_req_op``, and the op then has no effect and no
+result.
+
+Pipeline timing
+~~~~~~~~~~~~~~~
+
+An op accepted on a channel in cycle t is in P0 in cycle t, P1 in t+1, P2 in
+t+2 and P3 in t+3, and its result is on the result bus in cycle t+4. An op
+whose set equals that of the op accepted in the cycle before is not accepted
+(its channel's ready stays low) in that cycle. Searches that read the state of
+other units happen in P2, from registered state: the pinned-way search
+(``rqt_pin_mask_p2``), the line and region busy searches and the slot search
+(``biv_slot_*_p2``). The free-slot check for a victim uses ``biv_free_mask`` in
+P3. Because two ops of one set are at least two cycles apart, P2 of the later
+op follows P3 of the earlier, and every op sees the effects of every earlier
+op.
+
+Result bus
+~~~~~~~~~~
+
+``rfa_res_*`` is registered and valid for one cycle per op, except for
+initialization ops. Every unit watches it.
+
+.. list-table:: Result bus
+   :header-rows: 1
+
+   * - Signal
+     - Description
+   * - ``rfa_res_valid``, ``rfa_res_type``, ``rfa_res_id``, ``rfa_res_addr``,
+       ``rfa_res_soc``
+     - The op's own fields
+   * - ``rfa_res_hit``, ``rfa_res_way``
+     - Hit, and the way hit or allocated (reads)
+   * - ``rfa_res_retry``
+     - No victim available. The read must wait.
+   * - ``rfa_res_park_slot``
+     - The read's region is held by a back-invalidation slot. The read must
+       wait for a slot to free.
+   * - ``rfa_res_wake``
+     - A wake event for this op's set, or a slot release, happened while the
+       op was in flight. A read that got Retry re-enters at once.
+   * - ``rfa_res_sset``
+     - Snoop set of a read (socket mask)
+   * - ``rfa_res_rstate``, ``rfa_res_rshr``
+     - Region state and sharers (socket mask) before the op
+   * - ``rfa_res_epoch``, ``rfa_res_filter_en``
+     - Mode sampled at P0
+   * - ``rfa_res_line_pres``, ``rfa_res_region_pres``
+     - Snoop: the LLC may hold the line, and the region-present bit
+   * - ``rfa_res_slot_hit``, ``rfa_res_slot``
+     - The region is held by this slot (evictions clear its bit there)
+   * - ``rfa_res_vic_valid``, ``rfa_res_vic_slot``, ``rfa_res_vic_region``,
+       ``rfa_res_vic_pres``
+     - A victim with presence bits moves into this free slot
+   * - ``rfa_res_swp_pinned``
+     - A sweep met a pinned entry and must revisit the set
+
+Requester and filter
+~~~~~~~~~~~~~~~~~~~~
+
+``rqt_pin_mask_p2`` has bit w set when an outstanding read tracker recorded
+bank, set and way w equal to the P2 op's. ``rqt_line_busy_p2`` is high when a
+read tracker of the P2 op's line has looked up and not retired.
+``rqt_region_busy_p2`` is high when any tracker is allocated in the P2 op's
+region. ``rqt_wake_*`` pulses for one cycle with the bank and set of a read
+tracker that retires after having recorded a way. ``rqt_epoch_active[e]`` is
+high while a tracker that sampled epoch e is allocated. ``rqt_read_active`` is
+high while any read tracker is allocated.
+
+Back-invalidation and filter
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``biv_slot_hit_p2``, ``biv_slot_idx_p2`` and ``biv_slot_pres_p2`` give the slot
+that holds the P2 op's region and its presence bits. ``biv_free_mask`` is the
+registered set of free slots. ``biv_slot_freed`` pulses for one cycle when a
+slot frees.
+
+Messages between units
+~~~~~~~~~~~~~~~~~~~~~~
+
+Units exchange messages in the slot format through ``aeg_lnk``, which sends a
+message to a link port or, when the destination is this socket, loops it back
+to the local unit. The local loopback of REQ and SNP has no register, so a local
+request reaches the home in the cycle it is offered.
+
+.. list-table:: Message channels
+   :header-rows: 1
+
+   * - Channel
+     - Direction
+     - Messages
+   * - ``rqt_req`` (``_msg``, ``_dst``)
+     - ``aeg_rqt`` to ``aeg_lnk``
+     - RdShared, RdOwn, WbReq
+   * - ``rqt_rsp`` (``_msg``, ``_dst``, ``_data``)
+     - ``aeg_rqt`` to ``aeg_lnk``
+     - CompAck, WbData
+   * - ``lnk_rqt`` (``_msg``, ``_src``, ``_data``)
+     - ``aeg_lnk`` to ``aeg_rqt``
+     - CompData, WbGo
+   * - ``lnk_hom_rd[s]``, ``lnk_hom_wb[s]``
+     - ``aeg_lnk`` to ``aeg_hom``
+     - Head of the read and writeback request queue of source socket s.
+       Ready takes the message into a home tracker and returns its credit.
+   * - ``lnk_hom`` (``_msg``, ``_src``, ``_data``)
+     - ``aeg_lnk`` to ``aeg_hom``
+     - SnpRsp, SnpData, CompAck, WbData
+   * - ``hom_snp`` (``_msg``, ``_dst``)
+     - ``aeg_hom`` to ``aeg_lnk``
+     - SnpShared, SnpInv, one message per snooped socket
+   * - ``hom_rsp`` (``_msg``, ``_dst``, ``_data``)
+     - ``aeg_hom`` to ``aeg_lnk``
+     - CompData, WbGo
+   * - ``lnk_snp[h]``
+     - ``aeg_lnk`` to ``aeg_snp``
+     - Head of the snoop queue of home socket h. Ready takes the snoop into a
+       tracker and returns its credit.
+   * - ``snp_rsp`` (``_msg``, ``_dst``, ``_data``)
+     - ``aeg_snp`` to ``aeg_lnk``
+     - SnpRsp, SnpData
+
+``rqt_in_ready`` and ``hom_in_ready`` are high whenever the unit is out of reset
+and initialized, because RSP and DAT messages are always sinkable.
+
+Writeback search
+~~~~~~~~~~~~~~~~
+
+``aeg_snp`` asks ``aeg_rqt`` for dirty data on ``snp_wbq`` (line address and
+snoop tracker). In the cycle of the transfer ``aeg_rqt`` searches its
+writeback trackers that hold data and have not given it, marks the one found as
+given, and later answers once on ``rqt_wbq`` with the snoop tracker, hit and
+the line. ``aeg_snp`` issues the search in the cycle that it accepts the LLC
+response, or the lookup result when no LLC snoop is needed.
+
+Back-invalidation writebacks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``aeg_biv`` reserves a writeback tracker for a line on ``biv_rsv`` and gets its
+number on ``rqt_rsv_id`` with the transfer. It sends the BackInv through
+``aeg_snp`` on ``biv_binv`` with tag {1, slot, line}. ``aeg_snp`` passes every
+LLC response whose tag has bit 8 set to ``aeg_biv`` on ``snp_biv`` in the cycle
+it is accepted, and ``aeg_biv`` presents it to ``aeg_rqt`` on ``biv_fin`` in the
+same cycle: dirty with the line (the tracker starts the writeback flow), or
+clean (the tracker is released). ``aeg_snp`` uses tags with bit 8 clear for its
+own trackers.
+
+Observation points
+~~~~~~~~~~~~~~~~~~
+
+The testbench reads a few internal signals through bound checkers and
+hierarchical references. They are part of this specification.
+
+.. list-table:: Observation points
+   :header-rows: 1
+
+   * - Signal or instance
+     - Description
+   * - ``aeg_hom.hom_ser_valid``
+     - High for one cycle when a read request becomes the owner of its line
+       at the home (its serialization point), before its snoops are sent
+   * - ``aeg_hom.hom_ser_addr``, ``hom_ser_opc``, ``hom_ser_rsoc``,
+       ``hom_ser_rid``, ``hom_ser_sset``
+     - That request's line address, opcode, requester socket, requester
+       tracker and snoop set (socket mask)
+   * - ``aeg_rfa.g_bank[b].u_ram``
+     - The ``aeg_ram_sp_256x768`` wrapper of bank b. Row r holds set r,
+       way w in bits [95w+94:95w] in the entry packing above. Its macro
+       models hold the contents once the bank's write buffer has drained,
+       which it does within a few idle cycles.
+   * - ``aeg_biv.slot_valid_q``, ``slot_region_q``, ``slot_pres_q``
+     - Per slot: busy, region number (PA[47:12]) and presence bits
