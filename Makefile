@@ -1,0 +1,50 @@
+SHELL := /bin/bash
+BUILD ?= build
+export BUILD := $(abspath $(BUILD))
+
+include tools/tools.mk
+
+INC := -Irtl/include
+RTL := -f rtl/macros.f -f rtl/aeg.f
+SIM ?= team
+ifeq ($(SIM),verilator)
+SIM_SCRIPT := dv/sim_verilator.sh
+else
+SIM_SCRIPT := $(SIM_TEAM)
+endif
+TESTS ?= dv/tests/tests.txt
+
+.PHONY: all ci lint test elab model latency clean
+
+all: ci
+
+ci: lint test elab
+
+# lint of the shipped design and of its bound checkers
+lint:
+	verilator --lint-only -Wall $(INC) $(RTL) --top-module aeg_top
+	slang -Weverything -Werror $(INC) $(RTL) --top aeg_top -q
+	slang $(INC) $(RTL) -f rtl/sva.f --top aeg_top -q
+
+# self-checking unit and top-level tests, fixed seeds
+test:
+	dv/run_tests.sh $(SIM_SCRIPT) $(TESTS) $(FILTER)
+
+# one test at a time: make run BENCH=top T=random_2s S=1
+run:
+	$(SIM_SCRIPT) $(BENCH) $(T) $(S)
+
+# synthesis lint
+elab:
+	$(ELAB_CMD)
+
+# local private miss latency, idle bridge
+latency:
+	dv/run_tests.sh $(SIM_SCRIPT) $(TESTS) top/latency
+
+# protocol models, outside ci
+model:
+	dv/model/run.sh
+
+clean:
+	rm -rf $(BUILD)
