@@ -1,3 +1,6 @@
+// every module includes the whole set and uses a few of them
+/* verilator lint_off UNUSEDPARAM */
+
 // addresses
 localparam AEG_PA_W = 48;
 localparam AEG_LINE_W = 42;
@@ -184,3 +187,5 @@ localparam AEG_ERR_FLIT = 0;
 localparam AEG_ERR_CREDIT = 1;
 localparam AEG_ERR_UNEXPECTED = 2;
 localparam AEG_ERR_PROTOCOL = 3;
+
+/* verilator lint_on UNUSEDPARAM */

@@ -1,0 +1,154 @@
+module aeg_rfa_sva (
+    input logic clk,
+    // disable iff reads the asynchronous reset as a plain signal
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input logic [1:0] socket_id,
+    input logic rfa_init_done,
+    input logic [4:0] src_valid,
+    input logic [4:0] src_ready,
+    input logic valid_p0,
+    input logic [1:0] bank_p0,
+    input logic [7:0] set_p0,
+    input logic valid_p1,
+    input logic [1:0] bank_p1,
+    input logic [7:0] set_p1,
+    input logic valid_p2,
+    input logic [7:0] hit_merged_p2,
+    input logic valid_p3,
+    input logic [1:0] bank_p3,
+    input logic [7:0] hit_p3,
+    input logic push_p3,
+    input logic [15:0] bank_load_flat,
+    input logic [11:0] bank_count_flat,
+    input logic vic_valid_p3,
+    input logic [1:0] vic_slot_p3,
+    input logic [3:0] free_slots_p3,
+    input logic [3:0] biv_free_mask,
+    input logic [767:0] rse_row,
+    input logic rse_row_write,
+    input logic rse_changed,
+    input logic [3:0] rse_sset,
+    input logic rfa_res_valid
+);
+
+  `include "aeg_defs.vh"
+
+  localparam SRC_N = 5;
+
+  // init gates every op and result
+  a_res_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n) rfa_res_valid |-> rfa_init_done);
+
+  a_op_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_p0 |-> rfa_init_done);
+
+  // same-set spacing
+  a_set_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (valid_p0 && valid_p1) |-> !((bank_p0 == bank_p1) && (set_p0 == set_p1)));
+
+  // one grant per cycle
+  a_grant_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) (src_ready & (src_ready - 5'd1)) == 5'd0);
+
+  a_grant_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (src_ready & ~src_valid) == 5'd0);
+
+  // starvation guard for every source but the first
+  genvar s;
+  generate
+    for (s = 1; s < SRC_N; s = s + 1) begin : g_starve
+      a_starve :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (rfa_init_done && src_valid[s] && !src_ready[s]) [* AEG_STARVE_LIMIT - 1] |=>
+          !(src_valid[s] && !src_ready[s]));
+    end
+  endgenerate
+
+  // write buffers
+  genvar b;
+  generate
+    for (b = 0; b < AEG_BANKS; b = b + 1) begin : g_wbuf
+      a_load :
+      assert property (@(posedge clk) disable iff (!rst_n) bank_load_flat[4*b+:4] <= 4'd4);
+
+      a_push_room :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (push_p3 && (bank_p3 == b)) |-> (bank_count_flat[3*b+:3] < 3'd4));
+    end
+  endgenerate
+
+  // hits
+  a_hit_onehot_p2 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_p2 |-> ((hit_merged_p2 & (hit_merged_p2 - 8'd1)) == 8'd0));
+
+  a_hit_onehot_p3 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_p3 |-> ((hit_p3 & (hit_p3 - 8'd1)) == 8'd0));
+
+  // victims with presence need a free slot
+  a_victim_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (valid_p3 && vic_valid_p3) |-> (free_slots_p3[vic_slot_p3] && biv_free_mask[vic_slot_p3]));
+
+  // next state
+  a_rse_write :
+  assert property (@(posedge clk) disable iff (!rst_n) (valid_p3 && rse_changed) |-> rse_row_write);
+
+  // a written row never holds one region twice
+  function automatic logic row_unique(input logic [767:0] row);
+    row_unique = 1'b1;
+    for (int i = 0; i < AEG_WAYS; i++) begin
+      for (int k = i + 1; k < AEG_WAYS; k++) begin
+        if ((row[i*AEG_ENT_W+AEG_ENT_ST_LSB+:AEG_RST_W] != AEG_RS_INV) &&
+            (row[k*AEG_ENT_W+AEG_ENT_ST_LSB+:AEG_RST_W] != AEG_RS_INV) &&
+            (row[i*AEG_ENT_W+AEG_ENT_TAG_LSB+:AEG_TAG_W] ==
+             row[k*AEG_ENT_W+AEG_ENT_TAG_LSB+:AEG_TAG_W])) begin
+          row_unique = 1'b0;
+        end
+      end
+    end
+  endfunction
+
+  a_row_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) push_p3 |-> row_unique(rse_row));
+
+  a_sset_self :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_p3 |-> !rse_sset[socket_id]);
+
+endmodule
+
+bind aeg_rfa aeg_rfa_sva u_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .socket_id(socket_id),
+    .rfa_init_done(rfa_init_done),
+    .src_valid(src_valid),
+    .src_ready(src_ready),
+    .valid_p0(valid_p0),
+    .bank_p0(bank_p0),
+    .set_p0(set_p0),
+    .valid_p1(valid_p1),
+    .bank_p1(bank_p1),
+    .set_p1(set_p1),
+    .valid_p2(valid_p2),
+    .hit_merged_p2(hit_merged_p2),
+    .valid_p3(valid_p3),
+    .bank_p3(bank_p3),
+    .hit_p3(hit_p3),
+    .push_p3(push_p3),
+    .bank_load_flat({bank_load[3], bank_load[2], bank_load[1], bank_load[0]}),
+    .bank_count_flat({bank_count[3], bank_count[2], bank_count[1], bank_count[0]}),
+    .vic_valid_p3(vic_valid_p3),
+    .vic_slot_p3(vic_slot_p3),
+    .free_slots_p3(free_slots_p3),
+    .biv_free_mask(biv_free_mask),
+    .rse_row(rse_row),
+    .rse_row_write(rse_row_write),
+    .rse_changed(rse_changed),
+    .rse_sset(rse_sset),
+    .rfa_res_valid(rfa_res_valid)
+);
