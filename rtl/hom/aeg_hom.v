@@ -1,0 +1,739 @@
+module aeg_hom (
+    input wire clk,
+    // the bound checker samples the reset in its disable condition
+    /* verilator lint_off SYNCASYNCNET */
+    input wire rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    // the home needs no socket number, every message names its own
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [1:0] socket_id,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire rfa_init_done,
+
+    // request queue heads, source socket s in bits [80*s +: 80]
+    input  wire [  3:0] lnk_hom_rd_valid,
+    output wire [  3:0] hom_rd_ready,
+    input  wire [319:0] lnk_hom_rd_msg,
+    input  wire [  3:0] lnk_hom_wb_valid,
+    output wire [  3:0] hom_wb_ready,
+    input  wire [319:0] lnk_hom_wb_msg,
+
+    // responses, acks and writeback data
+    input wire lnk_hom_valid,
+    output wire hom_in_ready,
+    input wire [79:0] lnk_hom_msg,
+    input wire [1:0] lnk_hom_src,
+    input wire [511:0] lnk_hom_data,
+
+    // snoops
+    output wire hom_snp_valid,
+    input wire lnk_snp_ready,
+    output wire [79:0] hom_snp_msg,
+    output wire [1:0] hom_snp_dst,
+
+    // completions and writeback grants
+    output wire hom_rsp_valid,
+    input wire lnk_hom_rsp_ready,
+    output wire [79:0] hom_rsp_msg,
+    output wire [1:0] hom_rsp_dst,
+    output wire [511:0] hom_rsp_data,
+
+    // memory
+    output wire mem_req_valid,
+    input wire mem_req_ready,
+    output wire mem_req_write,
+    output wire [41:0] mem_req_addr,
+    output wire [5:0] mem_req_tag,
+    output wire [511:0] mem_req_data,
+    input wire mem_rsp_valid,
+    output wire mem_rsp_ready,
+    input wire [5:0] mem_rsp_tag,
+    input wire mem_rsp_write,
+    input wire [511:0] mem_rsp_data
+);
+
+  // shared constants, most of them unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "aeg_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam RD_N = AEG_HOM_RD_N;
+  localparam WB_N = AEG_HOM_WB_N;
+  localparam TRK_N = AEG_HOM_N;
+  localparam TRK_W = AEG_HOM_W;
+  localparam WB_W = 4;
+  localparam HLD_W = 7;
+  localparam SRC_N = AEG_SOCKS;
+  localparam SRC_W = AEG_SOCK_W;
+  localparam LINE_W = AEG_LINE_W;
+  localparam MSG_W = AEG_MSG_W;
+  localparam DATA_W = AEG_DATA_W;
+  localparam RID_W = AEG_RQT_W;
+  localparam ST_W = 2;
+  localparam [TRK_W-1:0] WB_BASE = RD_N;
+
+  // writeback tracker w is tracker 48 + w
+  localparam [1:0] WB_TOP = 2'b11;
+
+  // nothing is taken while this unit is in reset, even with the filter up
+  reg up_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      up_q <= 1'b0;
+    end else begin
+      up_q <= 1'b1;
+    end
+  end
+
+  wire init_done = rfa_init_done & up_q;
+
+  // read trackers
+  reg [RD_N-1:0] rd_live_q;
+  reg [RD_N-1:0] rd_wait_q;
+  reg [RD_N-1:0] rd_ser_q;
+  reg [RD_N-1:0] rd_mrd_q;
+  reg [RD_N-1:0] rd_mout_q;
+  reg [RD_N-1:0] rd_mret_q;
+  reg [RD_N-1:0] rd_held_q;
+  reg [RD_N-1:0] rd_dirty_q;
+  reg [RD_N-1:0] rd_wsel_q;
+  reg [RD_N-1:0] rd_wdone_q;
+  reg [RD_N-1:0] rd_csel_q;
+  reg [RD_N-1:0] rd_csent_q;
+  reg [SRC_N-1:0] rd_todo_q[0:RD_N-1];
+  reg [SRC_N-1:0] rd_pend_q[0:RD_N-1];
+  reg [SRC_N-1:0] rd_pres_q[0:RD_N-1];
+  reg [HLD_W-1:0] rd_pred_q[0:RD_N-1];
+  reg rd_own_q[0:RD_N-1];
+  reg [RID_W-1:0] rd_rid_q[0:RD_N-1];
+  reg [SRC_W-1:0] rd_soc_q[0:RD_N-1];
+  reg [SRC_N-1:0] rd_sset_q[0:RD_N-1];
+  reg [TRK_W-1:0] rd_blt_q[0:RD_N-1];
+  reg [TRK_W-1:0] rd_wblt_q[0:RD_N-1];
+
+  // writeback trackers
+  reg [WB_N-1:0] wb_live_q;
+  reg [WB_N-1:0] wb_wait_q;
+  reg [WB_N-1:0] wb_gsel_q;
+  reg [WB_N-1:0] wb_data_q;
+  reg [WB_N-1:0] wb_cancel_q;
+  reg [WB_N-1:0] wb_wsel_q;
+  reg [WB_N-1:0] wb_wack_q;
+  reg [HLD_W-1:0] wb_pred_q[0:WB_N-1];
+  reg [RID_W-1:0] wb_rid_q[0:WB_N-1];
+  reg [SRC_W-1:0] wb_soc_q[0:WB_N-1];
+
+  // every tracker
+  reg [LINE_W-1:0] trk_addr_q[0:TRK_N-1];
+  wire [TRK_N-1:0] tag_busy;
+
+  integer t;
+  integer w;
+
+  // read arrival
+  wire rd_room;
+  wire rd_take;
+  wire [SRC_W-1:0] rd_src;
+  reg [TRK_W-1:0] rd_new;
+  wire [TRK_W-1:0] blt_new;
+  wire blt_avail;
+  wire rd_new_wait;
+  wire [HLD_W-1:0] rd_new_pred;
+
+  assign rd_room = init_done & (|(~rd_live_q)) & blt_avail;
+
+  aeg_hom_arb #(
+      .N(SRC_N),
+      .W(SRC_W)
+  ) u_rd_src_arb (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (lnk_hom_rd_valid & {SRC_N{rd_room}}),
+      .take (rd_take),
+      .taken(rd_src),
+      .any  (rd_take),
+      .idx  (rd_src)
+  );
+
+  // the replay flag needs nothing at the home
+  /* verilator lint_off UNUSED */
+  reg [MSG_W-1:0] rd_msg;
+
+  always @* begin
+    rd_msg = {MSG_W{1'b0}};
+    for (t = 0; t < SRC_N; t = t + 1) begin
+      if (rd_src == t[SRC_W-1:0]) begin
+        rd_msg = lnk_hom_rd_msg[t*MSG_W+:MSG_W];
+      end
+    end
+  end
+  /* verilator lint_on UNUSED */
+  wire [LINE_W-1:0] rd_msg_addr = rd_msg[AEG_MSG_ADDR_LSB+:LINE_W];
+  wire rd_msg_own = rd_msg[AEG_MSG_OPC_LSB+:AEG_OPC_W] == AEG_MSG_RD_OWN;
+  wire [RID_W-1:0] rd_msg_rid = rd_msg[AEG_MSG_RID_LSB+:RID_W];
+  wire [SRC_W-1:0] rd_msg_soc = rd_msg[AEG_MSG_SOC_LSB+:SRC_W];
+  wire [SRC_N-1:0] rd_msg_sset = rd_msg[AEG_MSG_SET_LSB+:SRC_N];
+
+  // prefer a tracker whose tag has no write ack outstanding
+  reg [TRK_W-1:0] rd_new_any;
+  reg [TRK_W-1:0] rd_new_idle;
+  reg rd_idle_any;
+
+  always @* begin
+    rd_new_any  = {TRK_W{1'b0}};
+    rd_new_idle = {TRK_W{1'b0}};
+    rd_idle_any = 1'b0;
+    for (t = RD_N - 1; t >= 0; t = t - 1) begin
+      if (!rd_live_q[t]) begin
+        rd_new_any = t[TRK_W-1:0];
+      end
+      if (!rd_live_q[t] && !tag_busy[t]) begin
+        rd_new_idle = t[TRK_W-1:0];
+        rd_idle_any = 1'b1;
+      end
+    end
+    rd_new = rd_idle_any ? rd_new_idle : rd_new_any;
+  end
+
+  // writeback arrival
+  wire wb_room;
+  wire wb_take;
+  wire [SRC_W-1:0] wb_src;
+  reg [WB_W-1:0] wb_new;
+  wire wb_new_wait;
+  wire [HLD_W-1:0] wb_new_pred;
+
+  assign wb_room = init_done & (|(~wb_live_q));
+
+  aeg_hom_arb #(
+      .N(SRC_N),
+      .W(SRC_W)
+  ) u_wb_src_arb (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (lnk_hom_wb_valid & {SRC_N{wb_room}}),
+      .take (wb_take),
+      .taken(wb_src),
+      .any  (wb_take),
+      .idx  (wb_src)
+  );
+
+  /* verilator lint_off UNUSED */
+  reg [MSG_W-1:0] wb_msg;
+
+  always @* begin
+    wb_msg = {MSG_W{1'b0}};
+    for (t = 0; t < SRC_N; t = t + 1) begin
+      if (wb_src == t[SRC_W-1:0]) begin
+        wb_msg = lnk_hom_wb_msg[t*MSG_W+:MSG_W];
+      end
+    end
+  end
+  /* verilator lint_on UNUSED */
+  wire [LINE_W-1:0] wb_msg_addr = wb_msg[AEG_MSG_ADDR_LSB+:LINE_W];
+  wire [ RID_W-1:0] wb_msg_rid = wb_msg[AEG_MSG_RID_LSB+:RID_W];
+  wire [ SRC_W-1:0] wb_msg_soc = wb_msg[AEG_MSG_SOC_LSB+:SRC_W];
+
+  always @* begin
+    wb_new = {WB_W{1'b0}};
+    for (w = WB_N - 1; w >= 0; w = w - 1) begin
+      if (!wb_live_q[w]) begin
+        wb_new = w[WB_W-1:0];
+      end
+    end
+  end
+
+  // ready to the source granted
+  genvar g;
+  generate
+    for (g = 0; g < SRC_N; g = g + 1) begin : g_ready
+      assign hom_rd_ready[g] = rd_take & (rd_src == g);
+      assign hom_wb_ready[g] = wb_take & (wb_src == g);
+    end
+  endgenerate
+
+  // response input stage
+  reg in_valid_q;
+  reg [MSG_W-1:0] in_msg_q;
+  reg [SRC_W-1:0] in_src_q;
+  reg [DATA_W-1:0] in_data_q;
+
+  assign hom_in_ready = init_done;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_valid_q <= 1'b0;
+      in_msg_q   <= {MSG_W{1'b0}};
+      in_src_q   <= {SRC_W{1'b0}};
+    end else begin
+      in_valid_q <= lnk_hom_valid & hom_in_ready;
+      if (lnk_hom_valid & hom_in_ready) begin
+        in_msg_q <= lnk_hom_msg;
+        in_src_q <= lnk_hom_src;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lnk_hom_valid & hom_in_ready) begin
+      in_data_q <= lnk_hom_data;
+    end
+  end
+
+  wire [AEG_OPC_W-1:0] in_opc = in_msg_q[AEG_MSG_OPC_LSB+:AEG_OPC_W];
+  wire [TRK_W-1:0] in_hid = in_msg_q[AEG_MSG_HID_LSB+:TRK_W];
+  wire [ST_W-1:0] in_st = in_msg_q[AEG_MSG_ST_LSB+:ST_W];
+  wire in_flg = in_msg_q[AEG_MSG_FLG];
+  wire [WB_W-1:0] in_wb = in_hid[WB_W-1:0];
+  wire in_is_rd = in_hid < WB_BASE;
+
+  // unexpected responses are dropped
+  wire in_snp = in_valid_q & ((in_opc == AEG_MSG_SNP_RSP) | (in_opc == AEG_MSG_SNP_DATA));
+  wire in_snp_ok = in_snp & in_is_rd & rd_pend_q[in_hid][in_src_q];
+  wire in_dirty = in_snp_ok & (in_opc == AEG_MSG_SNP_DATA);
+  wire in_ack = in_valid_q & (in_opc == AEG_MSG_COMP_ACK);
+  wire in_wbd = in_valid_q & (in_opc == AEG_MSG_WB_DATA);
+  wire in_wbd_ok = in_wbd & ~in_is_rd & wb_gsel_q[in_wb] & ~wb_data_q[in_wb];
+
+  // line buffer
+  wire [DATA_W-1:0] buf_rdata;
+  reg buf_write;
+  reg [TRK_W-1:0] buf_waddr;
+  reg [DATA_W-1:0] buf_wdata;
+
+  // the response stage owns the write port in a cycle where it carries a line
+  wire in_buf_busy = in_valid_q & ((in_opc == AEG_MSG_SNP_DATA) | (in_opc == AEG_MSG_WB_DATA));
+
+  assign mem_rsp_ready = init_done & ~in_buf_busy;
+
+  wire mrsp = mem_rsp_valid & mem_rsp_ready;
+  wire mrsp_rd = mrsp & ~mem_rsp_write & (mem_rsp_tag < WB_BASE);
+  wire mrsp_wr = mrsp & mem_rsp_write;
+  wire [TRK_W-1:0] mrsp_trk = mem_rsp_tag;
+
+  // dirty data that arrived first is kept over the memory data
+  always @* begin
+    buf_write = 1'b0;
+    buf_waddr = in_hid;
+    buf_wdata = in_data_q;
+    if (in_dirty | (in_wbd_ok & ~in_flg)) begin
+      buf_write = 1'b1;
+    end else if (mrsp_rd & ~rd_dirty_q[mrsp_trk]) begin
+      buf_write = 1'b1;
+      buf_waddr = mrsp_trk;
+      buf_wdata = mem_rsp_data;
+    end
+  end
+
+  // blocked lines
+  wire [79:0] hld_release;
+  wire [WB_N-1:0] wb_done;
+  wire [63:0] blt_valid_q;
+  wire [63:0] blt_ack_q;
+  wire [TRK_W-1:0] mrsp_wblt = rd_wblt_q[mrsp_trk];
+
+  aeg_hom_blt u_blt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_alloc(rd_take),
+      .rd_addr(rd_msg_addr),
+      .blt_avail(blt_avail),
+      .blt_new(blt_new),
+      .rd_wait(rd_new_wait),
+      .rd_pred(rd_new_pred),
+      .wb_alloc(wb_take),
+      .wb_idx(wb_new),
+      .wb_addr(wb_msg_addr),
+      .wb_wait(wb_new_wait),
+      .wb_pred(wb_new_pred),
+      .wb_live(wb_live_q),
+      .wb_release(wb_done),
+      .ack_valid(in_ack & blt_valid_q[in_hid] & ~blt_ack_q[in_hid]),
+      .ack_idx(in_hid),
+      .wset_valid(in_dirty),
+      .wset_idx(rd_blt_q[in_hid]),
+      .wclr_valid(mrsp_wr & (mem_rsp_tag < WB_BASE)),
+      .wclr_idx(mrsp_wblt),
+      .hld_release(hld_release),
+      .blt_valid_q(blt_valid_q),
+      .blt_ack_q(blt_ack_q)
+  );
+
+  // serialization
+  wire ser_any;
+  wire [TRK_W-1:0] ser_idx;
+  wire rd_fast = rd_take & ~rd_new_wait & ~ser_any;
+
+  aeg_hom_arb #(
+      .N(RD_N),
+      .W(TRK_W)
+  ) u_ser_arb (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (rd_live_q & ~rd_wait_q & ~rd_ser_q),
+      .take (ser_any),
+      .taken(ser_idx),
+      .any  (ser_any),
+      .idx  (ser_idx)
+  );
+
+  reg ser_valid_q;
+  reg [LINE_W-1:0] ser_addr_q;
+  reg ser_own_q;
+  reg [SRC_W-1:0] ser_soc_q;
+  reg [RID_W-1:0] ser_rid_q;
+  reg [SRC_N-1:0] ser_sset_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ser_valid_q <= 1'b0;
+      ser_addr_q  <= {LINE_W{1'b0}};
+      ser_own_q   <= 1'b0;
+      ser_soc_q   <= {SRC_W{1'b0}};
+      ser_rid_q   <= {RID_W{1'b0}};
+      ser_sset_q  <= {SRC_N{1'b0}};
+    end else begin
+      ser_valid_q <= ser_any | rd_fast;
+      if (ser_any) begin
+        ser_addr_q <= trk_addr_q[ser_idx];
+        ser_own_q  <= rd_own_q[ser_idx];
+        ser_soc_q  <= rd_soc_q[ser_idx];
+        ser_rid_q  <= rd_rid_q[ser_idx];
+        ser_sset_q <= rd_sset_q[ser_idx];
+      end else if (rd_fast) begin
+        ser_addr_q <= rd_msg_addr;
+        ser_own_q  <= rd_msg_own;
+        ser_soc_q  <= rd_msg_soc;
+        ser_rid_q  <= rd_msg_rid;
+        ser_sset_q <= rd_msg_sset;
+      end
+    end
+  end
+
+  // observation points, read by the testbench only
+  /* verilator lint_off UNUSED */
+  wire hom_ser_valid = ser_valid_q;
+  wire [LINE_W-1:0] hom_ser_addr = ser_addr_q;
+  wire [AEG_OPC_W-1:0] hom_ser_opc = ser_own_q ? AEG_MSG_RD_OWN : AEG_MSG_RD_SHARED;
+  wire [SRC_W-1:0] hom_ser_rsoc = ser_soc_q;
+  wire [RID_W-1:0] hom_ser_rid = ser_rid_q;
+  wire [SRC_N-1:0] hom_ser_sset = ser_sset_q;
+  /* verilator lint_on UNUSED */
+
+  // snoop and completion messages
+  reg [RD_N-1:0] cmp_cand;
+  wire [RD_N*SRC_N-1:0] rd_todo_flat;
+  wire [RD_N-1:0] rd_own;
+  wire [RD_N*SRC_W-1:0] rd_soc_flat;
+  wire [RD_N*RID_W-1:0] rd_rid_flat;
+  wire [RD_N*TRK_W-1:0] rd_blt_flat;
+  wire [RD_N*SRC_N-1:0] rd_pres_flat;
+  wire [WB_N*RID_W-1:0] wb_rid_flat;
+  wire [WB_N*SRC_W-1:0] wb_soc_flat;
+  wire [TRK_N*LINE_W-1:0] trk_addr_flat;
+  wire snp_load;
+  wire [TRK_W-1:0] snp_trk;
+  wire [SRC_W-1:0] snp_dst;
+  wire cf_want;
+  wire cf_issue;
+  wire [TRK_W-1:0] cmp_trk;
+  wire go_load;
+  wire [WB_W-1:0] go_wb;
+  wire rsp_comp_fire;
+  wire [TRK_W-1:0] rsp_trk_q;
+
+  always @* begin
+    for (t = 0; t < RD_N; t = t + 1) begin
+      cmp_cand[t] = rd_ser_q[t] & ~(|rd_todo_q[t]) & ~(|rd_pend_q[t]) & rd_mret_q[t] & ~rd_csel_q[t];
+    end
+  end
+
+  generate
+    for (g = 0; g < RD_N; g = g + 1) begin : g_rd_flat
+      assign rd_todo_flat[g*SRC_N+:SRC_N] = rd_todo_q[g];
+      assign rd_own[g] = rd_own_q[g];
+      assign rd_soc_flat[g*SRC_W+:SRC_W] = rd_soc_q[g];
+      assign rd_rid_flat[g*RID_W+:RID_W] = rd_rid_q[g];
+      assign rd_blt_flat[g*TRK_W+:TRK_W] = rd_blt_q[g];
+      assign rd_pres_flat[g*SRC_N+:SRC_N] = rd_pres_q[g];
+    end
+    for (g = 0; g < WB_N; g = g + 1) begin : g_wb_flat
+      assign wb_rid_flat[g*RID_W+:RID_W] = wb_rid_q[g];
+      assign wb_soc_flat[g*SRC_W+:SRC_W] = wb_soc_q[g];
+    end
+    for (g = 0; g < TRK_N; g = g + 1) begin : g_addr
+      assign trk_addr_flat[g*LINE_W+:LINE_W] = trk_addr_q[g];
+    end
+  endgenerate
+
+  aeg_hom_msg u_msg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_todo_flat(rd_todo_flat),
+      .rd_own(rd_own),
+      .rd_soc_flat(rd_soc_flat),
+      .rd_rid_flat(rd_rid_flat),
+      .rd_blt_flat(rd_blt_flat),
+      .rd_pres_flat(rd_pres_flat),
+      .rd_held(rd_held_q),
+      .cmp_cand(cmp_cand),
+      .trk_addr_flat(trk_addr_flat),
+      .go_cand(wb_live_q & ~wb_wait_q & ~wb_gsel_q),
+      .wb_rid_flat(wb_rid_flat),
+      .wb_soc_flat(wb_soc_flat),
+      .cf_want(cf_want),
+      .cmp_trk(cmp_trk),
+      .cf_issue(cf_issue),
+      .buf_rdata(buf_rdata),
+      .snp_load(snp_load),
+      .snp_trk(snp_trk),
+      .snp_dst(snp_dst),
+      .go_load(go_load),
+      .go_wb(go_wb),
+      .rsp_comp_fire(rsp_comp_fire),
+      .rsp_trk_q(rsp_trk_q),
+      .hom_snp_valid(hom_snp_valid),
+      .lnk_snp_ready(lnk_snp_ready),
+      .hom_snp_msg(hom_snp_msg),
+      .hom_snp_dst(hom_snp_dst),
+      .hom_rsp_valid(hom_rsp_valid),
+      .lnk_hom_rsp_ready(lnk_hom_rsp_ready),
+      .hom_rsp_msg(hom_rsp_msg),
+      .hom_rsp_dst(hom_rsp_dst),
+      .hom_rsp_data(hom_rsp_data)
+  );
+
+  // memory port and line buffer
+  reg [TRK_N-1:0] wr_cand;
+  wire wf_issue;
+  wire [TRK_W-1:0] wr_trk;
+  wire mreq_fire;
+  wire [TRK_W-1:0] mreq_trk;
+  wire mreq_wr_fire;
+
+  always @* begin
+    for (t = 0; t < RD_N; t = t + 1) begin
+      wr_cand[t] = rd_dirty_q[t] & rd_mret_q[t] & ~rd_wsel_q[t];
+    end
+    for (w = 0; w < WB_N; w = w + 1) begin
+      wr_cand[RD_N+w] = wb_data_q[w] & ~wb_cancel_q[w] & ~wb_wsel_q[w];
+    end
+  end
+
+  aeg_hom_mem u_mem (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_mrd(rd_mrd_q),
+      .wr_cand(wr_cand),
+      .trk_addr_flat(trk_addr_flat),
+      .cf_want(cf_want),
+      .cf_trk(cmp_trk),
+      .cf_issue(cf_issue),
+      .buf_write(buf_write),
+      .buf_waddr(buf_waddr),
+      .buf_wdata(buf_wdata),
+      .buf_rdata(buf_rdata),
+      .wf_issue(wf_issue),
+      .wr_trk(wr_trk),
+      .mreq_fire(mreq_fire),
+      .mreq_trk(mreq_trk),
+      .mreq_wr_fire(mreq_wr_fire),
+      .mrsp(mrsp),
+      .tag_busy_q(tag_busy),
+      .mem_req_valid(mem_req_valid),
+      .mem_req_ready(mem_req_ready),
+      .mem_req_write(mem_req_write),
+      .mem_req_addr(mem_req_addr),
+      .mem_req_tag(mem_req_tag),
+      .mem_req_data(mem_req_data),
+      .mem_rsp_tag(mem_rsp_tag)
+  );
+
+  // tracker release
+  reg  [ RD_N-1:0] rd_done;
+  wire [TRK_W-1:0] mreq_rd = mreq_trk;
+
+  always @* begin
+    for (t = 0; t < RD_N; t = t + 1) begin
+      rd_done[t] = rd_live_q[t] & rd_csent_q[t] & rd_mret_q[t] & (~rd_dirty_q[t] | rd_wdone_q[t]);
+    end
+  end
+
+  assign wb_done = wb_live_q & wb_data_q & (wb_cancel_q | wb_wack_q);
+
+  // read tracker state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_live_q  <= {RD_N{1'b0}};
+      rd_wait_q  <= {RD_N{1'b0}};
+      rd_ser_q   <= {RD_N{1'b0}};
+      rd_mrd_q   <= {RD_N{1'b0}};
+      rd_mout_q  <= {RD_N{1'b0}};
+      rd_mret_q  <= {RD_N{1'b0}};
+      rd_held_q  <= {RD_N{1'b0}};
+      rd_dirty_q <= {RD_N{1'b0}};
+      rd_wsel_q  <= {RD_N{1'b0}};
+      rd_wdone_q <= {RD_N{1'b0}};
+      rd_csel_q  <= {RD_N{1'b0}};
+      rd_csent_q <= {RD_N{1'b0}};
+      for (t = 0; t < RD_N; t = t + 1) begin
+        rd_todo_q[t] <= {SRC_N{1'b0}};
+        rd_pend_q[t] <= {SRC_N{1'b0}};
+        rd_pres_q[t] <= {SRC_N{1'b0}};
+        rd_pred_q[t] <= {HLD_W{1'b0}};
+      end
+    end else begin
+      for (t = 0; t < RD_N; t = t + 1) begin
+        if (rd_done[t]) begin
+          rd_live_q[t]  <= 1'b0;
+          rd_ser_q[t]   <= 1'b0;
+          rd_mret_q[t]  <= 1'b0;
+          rd_dirty_q[t] <= 1'b0;
+          rd_wsel_q[t]  <= 1'b0;
+          rd_wdone_q[t] <= 1'b0;
+          rd_csel_q[t]  <= 1'b0;
+          rd_csent_q[t] <= 1'b0;
+          rd_held_q[t]  <= 1'b0;
+          rd_pres_q[t]  <= {SRC_N{1'b0}};
+        end
+        if (rd_wait_q[t] & hld_release[rd_pred_q[t]]) begin
+          rd_wait_q[t] <= 1'b0;
+        end
+      end
+
+      // arrival
+      if (rd_take) begin
+        rd_live_q[rd_new] <= 1'b1;
+        rd_wait_q[rd_new] <= rd_new_wait;
+        rd_pred_q[rd_new] <= rd_new_pred;
+        if (rd_fast) begin
+          rd_ser_q[rd_new]  <= 1'b1;
+          rd_mrd_q[rd_new]  <= 1'b1;
+          rd_todo_q[rd_new] <= rd_msg_sset;
+          rd_pend_q[rd_new] <= rd_msg_sset;
+        end
+      end
+
+      // owner of its line
+      if (ser_any) begin
+        rd_ser_q[ser_idx]  <= 1'b1;
+        rd_mrd_q[ser_idx]  <= 1'b1;
+        rd_todo_q[ser_idx] <= rd_sset_q[ser_idx];
+        rd_pend_q[ser_idx] <= rd_sset_q[ser_idx];
+      end
+
+      // snoop sent
+      if (snp_load) begin
+        rd_todo_q[snp_trk][snp_dst] <= 1'b0;
+      end
+
+      // snoop response
+      if (in_snp_ok) begin
+        rd_pend_q[in_hid][in_src_q] <= 1'b0;
+        if (in_flg) begin
+          rd_pres_q[in_hid][in_src_q] <= 1'b1;
+        end
+        if (in_st != AEG_ST_I) begin
+          rd_held_q[in_hid] <= 1'b1;
+        end
+        if (in_dirty) begin
+          rd_dirty_q[in_hid] <= 1'b1;
+        end
+      end
+
+      // memory
+      if (mreq_fire & ~mem_req_write & (mreq_trk < WB_BASE)) begin
+        rd_mrd_q[mreq_rd]  <= 1'b0;
+        rd_mout_q[mreq_rd] <= 1'b1;
+      end
+      if (mreq_wr_fire & (mreq_trk < WB_BASE)) begin
+        rd_wdone_q[mreq_rd] <= 1'b1;
+      end
+      if (mrsp_rd & rd_mout_q[mrsp_trk]) begin
+        rd_mout_q[mrsp_trk] <= 1'b0;
+        rd_mret_q[mrsp_trk] <= 1'b1;
+      end
+
+      // line buffer reads
+      if (cf_issue) begin
+        rd_csel_q[cmp_trk] <= 1'b1;
+      end
+      if (rsp_comp_fire) begin
+        rd_csent_q[rsp_trk_q] <= 1'b1;
+      end
+      if (wf_issue & (wr_trk < WB_BASE)) begin
+        rd_wsel_q[wr_trk] <= 1'b1;
+      end
+    end
+  end
+
+  // read tracker fields
+  always @(posedge clk) begin
+    if (rd_take) begin
+      trk_addr_q[rd_new] <= rd_msg_addr;
+      rd_own_q[rd_new]   <= rd_msg_own;
+      rd_rid_q[rd_new]   <= rd_msg_rid;
+      rd_soc_q[rd_new]   <= rd_msg_soc;
+      rd_sset_q[rd_new]  <= rd_msg_sset;
+      rd_blt_q[rd_new]   <= blt_new;
+    end
+    if (mreq_wr_fire & (mreq_trk < WB_BASE)) begin
+      rd_wblt_q[mreq_rd] <= rd_blt_q[mreq_rd];
+    end
+    if (wb_take) begin
+      trk_addr_q[{WB_TOP, wb_new}] <= wb_msg_addr;
+      wb_rid_q[wb_new] <= wb_msg_rid;
+      wb_soc_q[wb_new] <= wb_msg_soc;
+    end
+  end
+
+  // writeback tracker state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_live_q   <= {WB_N{1'b0}};
+      wb_wait_q   <= {WB_N{1'b0}};
+      wb_gsel_q   <= {WB_N{1'b0}};
+      wb_data_q   <= {WB_N{1'b0}};
+      wb_cancel_q <= {WB_N{1'b0}};
+      wb_wsel_q   <= {WB_N{1'b0}};
+      wb_wack_q   <= {WB_N{1'b0}};
+      for (w = 0; w < WB_N; w = w + 1) begin
+        wb_pred_q[w] <= {HLD_W{1'b0}};
+      end
+    end else begin
+      for (w = 0; w < WB_N; w = w + 1) begin
+        if (wb_done[w]) begin
+          wb_live_q[w]   <= 1'b0;
+          wb_gsel_q[w]   <= 1'b0;
+          wb_data_q[w]   <= 1'b0;
+          wb_cancel_q[w] <= 1'b0;
+          wb_wsel_q[w]   <= 1'b0;
+          wb_wack_q[w]   <= 1'b0;
+        end
+        if (wb_wait_q[w] & hld_release[wb_pred_q[w]]) begin
+          wb_wait_q[w] <= 1'b0;
+        end
+      end
+      if (wb_take) begin
+        wb_live_q[wb_new] <= 1'b1;
+        wb_wait_q[wb_new] <= wb_new_wait;
+        wb_pred_q[wb_new] <= wb_new_pred;
+      end
+      if (go_load) begin
+        wb_gsel_q[go_wb] <= 1'b1;
+      end
+      if (in_wbd_ok) begin
+        wb_data_q[in_wb]   <= 1'b1;
+        wb_cancel_q[in_wb] <= in_flg;
+      end
+      if (wf_issue & (wr_trk >= WB_BASE)) begin
+        wb_wsel_q[wr_trk[WB_W-1:0]] <= 1'b1;
+      end
+      if (mrsp_wr & (mem_rsp_tag >= WB_BASE) & wb_live_q[mem_rsp_tag[WB_W-1:0]]) begin
+        wb_wack_q[mem_rsp_tag[WB_W-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,168 @@
+module aeg_hom_blt (
+    input wire clk,
+    input wire rst_n,
+
+    // read arrival
+    input wire rd_alloc,
+    input wire [41:0] rd_addr,
+    output wire blt_avail,
+    output reg [5:0] blt_new,
+    output wire rd_wait,
+    output reg [6:0] rd_pred,
+
+    // writeback arrival
+    input wire wb_alloc,
+    input wire [3:0] wb_idx,
+    input wire [41:0] wb_addr,
+    output wire wb_wait,
+    output wire [6:0] wb_pred,
+
+    // writeback trackers
+    input wire [15:0] wb_live,
+    input wire [15:0] wb_release,
+
+    // entry events
+    input wire ack_valid,
+    input wire [5:0] ack_idx,
+    input wire wset_valid,
+    input wire [5:0] wset_idx,
+    input wire wclr_valid,
+    input wire [5:0] wclr_idx,
+
+    // line released
+    output wire [79:0] hld_release,
+
+    // state
+    output reg [63:0] blt_valid_q,
+    output reg [63:0] blt_ack_q
+);
+
+  // shared constants, most of them unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "aeg_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam BLT_N = AEG_BLT_N;
+  localparam WB_N = AEG_HOM_WB_N;
+  localparam HLD_N = BLT_N + WB_N;
+  localparam HLD_W = 7;
+  localparam LINE_W = AEG_LINE_W;
+
+  reg [LINE_W-1:0] blt_addr_q[0:BLT_N-1];
+  reg [LINE_W-1:0] wb_addr_q[0:WB_N-1];
+  reg [HLD_N-1:0] tail_q;
+  reg [BLT_N-1:0] blt_wpend_q;
+
+  wire [BLT_N-1:0] blt_release = blt_valid_q & blt_ack_q & ~blt_wpend_q;
+  assign hld_release = {wb_release, blt_release};
+
+  wire [HLD_N-1:0] hld_valid = {wb_live, blt_valid_q};
+
+  // tail search
+  reg [HLD_N-1:0] rd_hit;
+  reg [HLD_N-1:0] wb_hit;
+  reg [HLD_W-1:0] wb_pred_hit;
+  integer h;
+
+  always @* begin
+    rd_hit = {HLD_N{1'b0}};
+    wb_hit = {HLD_N{1'b0}};
+    for (h = 0; h < BLT_N; h = h + 1) begin
+      rd_hit[h] = blt_addr_q[h] == rd_addr;
+      wb_hit[h] = blt_addr_q[h] == wb_addr;
+    end
+    for (h = 0; h < WB_N; h = h + 1) begin
+      rd_hit[BLT_N+h] = wb_addr_q[h] == rd_addr;
+      wb_hit[BLT_N+h] = wb_addr_q[h] == wb_addr;
+    end
+    rd_hit = rd_hit & hld_valid & tail_q & ~hld_release;
+    wb_hit = wb_hit & hld_valid & tail_q & ~hld_release;
+  end
+
+  // one tail per line, so the hit is one-hot
+  always @* begin
+    rd_pred = {HLD_W{1'b0}};
+    wb_pred_hit = {HLD_W{1'b0}};
+    for (h = 0; h < HLD_N; h = h + 1) begin
+      if (rd_hit[h]) begin
+        rd_pred = rd_pred | h[HLD_W-1:0];
+      end
+      if (wb_hit[h]) begin
+        wb_pred_hit = wb_pred_hit | h[HLD_W-1:0];
+      end
+    end
+  end
+
+  // free entry
+  always @* begin
+    blt_new = {AEG_HOM_W{1'b0}};
+    for (h = BLT_N - 1; h >= 0; h = h - 1) begin
+      if (!blt_valid_q[h]) begin
+        blt_new = h[AEG_HOM_W-1:0];
+      end
+    end
+  end
+
+  assign blt_avail = ~&blt_valid_q;
+
+  // a writeback arriving with a read of its line queues behind the read
+  wire wb_same = rd_alloc & wb_alloc & (rd_addr == wb_addr);
+
+  assign rd_wait = |rd_hit;
+  assign wb_wait = wb_same | (|wb_hit);
+  assign wb_pred = wb_same ? {1'b0, blt_new} : wb_pred_hit;
+
+  // the newest arrival of a line becomes its tail
+  reg [HLD_N-1:0] tail_next;
+
+  always @* begin
+    tail_next = tail_q & ~hld_release;
+    if (rd_alloc) begin
+      tail_next = tail_next & ~rd_hit;
+      tail_next[{1'b0, blt_new}] = ~wb_same;
+    end
+    if (wb_alloc) begin
+      tail_next = tail_next & ~wb_hit;
+      tail_next[{3'b100, wb_idx}] = 1'b1;
+    end
+  end
+
+  // entry state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blt_valid_q <= {BLT_N{1'b0}};
+      blt_ack_q <= {BLT_N{1'b0}};
+      blt_wpend_q <= {BLT_N{1'b0}};
+      tail_q <= {HLD_N{1'b0}};
+    end else begin
+      tail_q <= tail_next;
+      blt_valid_q <= blt_valid_q & ~blt_release;
+      blt_ack_q <= blt_ack_q & ~blt_release;
+      if (rd_alloc) begin
+        blt_valid_q[blt_new] <= 1'b1;
+        blt_ack_q[blt_new]   <= 1'b0;
+        blt_wpend_q[blt_new] <= 1'b0;
+      end
+      if (ack_valid) begin
+        blt_ack_q[ack_idx] <= 1'b1;
+      end
+      if (wset_valid) begin
+        blt_wpend_q[wset_idx] <= 1'b1;
+      end
+      if (wclr_valid) begin
+        blt_wpend_q[wclr_idx] <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rd_alloc) begin
+      blt_addr_q[blt_new] <= rd_addr;
+    end
+    if (wb_alloc) begin
+      wb_addr_q[wb_idx] <= wb_addr;
+    end
+  end
+
+
+endmodule

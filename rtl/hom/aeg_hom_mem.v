@@ -1,0 +1,207 @@
+module aeg_hom_mem (
+    input wire clk,
+    input wire rst_n,
+
+    // tracker requests
+    input wire [47:0] rd_mrd,
+    input wire [63:0] wr_cand,
+    input wire [64*42-1:0] trk_addr_flat,
+
+    // completion fetch
+    input wire cf_want,
+    input wire [5:0] cf_trk,
+    output wire cf_issue,
+
+    // line buffer
+    input wire buf_write,
+    input wire [5:0] buf_waddr,
+    input wire [511:0] buf_wdata,
+    output wire [511:0] buf_rdata,
+
+    // tracker events
+    output wire wf_issue,
+    output wire [5:0] wr_trk,
+    output wire mreq_fire,
+    output wire [5:0] mreq_trk,
+    output wire mreq_wr_fire,
+    input wire mrsp,
+    output reg [63:0] tag_busy_q,
+
+    // memory requests
+    output wire mem_req_valid,
+    input wire mem_req_ready,
+    output wire mem_req_write,
+    output wire [41:0] mem_req_addr,
+    output wire [5:0] mem_req_tag,
+    output wire [511:0] mem_req_data,
+    input wire [5:0] mem_rsp_tag
+);
+
+  // shared constants, most of them unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "aeg_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam RD_N = AEG_HOM_RD_N;
+  localparam TRK_N = AEG_HOM_N;
+  localparam TRK_W = AEG_HOM_W;
+  localparam LINE_W = AEG_LINE_W;
+  localparam DATA_W = AEG_DATA_W;
+
+  integer t;
+
+  // line buffer, one row per tracker
+  wire buf_read;
+  wire [TRK_W-1:0] buf_raddr;
+
+  aeg_rf_1r1w_512 #(
+      .ROWS  (TRK_N),
+      .ADDR_W(TRK_W)
+  ) u_buf (
+      .clk  (clk),
+      .read (buf_read),
+      .raddr(buf_raddr),
+      .rdata(buf_rdata),
+      .write(buf_write),
+      .waddr(buf_waddr),
+      .whalf(2'b11),
+      .wdata(buf_wdata)
+  );
+
+  // write staging
+  reg wf_q;
+  reg [TRK_W-1:0] wf_trk_q;
+  reg wst_valid_q;
+  reg [TRK_W-1:0] wst_trk_q;
+  reg [DATA_W-1:0] wst_data_q;
+  reg cf_first_q;
+  wire wr_any;
+  wire wf_want;
+
+  aeg_hom_arb #(
+      .N(TRK_N),
+      .W(TRK_W)
+  ) u_wr_arb (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (wr_cand),
+      .take (wf_issue),
+      .taken(wr_trk),
+      .any  (wr_any),
+      .idx  (wr_trk)
+  );
+
+  // one read port for completions and memory writes, taken in turn
+  assign wf_want   = wr_any & ~wf_q & ~wst_valid_q;
+  assign cf_issue  = cf_want & (~wf_want | cf_first_q);
+  assign wf_issue  = wf_want & ~cf_issue;
+  assign buf_read  = cf_issue | wf_issue;
+  assign buf_raddr = cf_issue ? cf_trk : wr_trk;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wf_q <= 1'b0;
+      wf_trk_q <= {TRK_W{1'b0}};
+      wst_valid_q <= 1'b0;
+      wst_trk_q <= {TRK_W{1'b0}};
+      cf_first_q <= 1'b0;
+    end else begin
+      wf_q <= wf_issue;
+      if (wf_issue) begin
+        wf_trk_q <= wr_trk;
+      end
+      if (buf_read) begin
+        cf_first_q <= wf_issue;
+      end
+      if (wf_q) begin
+        wst_valid_q <= 1'b1;
+        wst_trk_q   <= wf_trk_q;
+      end else if (mreq_wr_fire) begin
+        wst_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wf_q) begin
+      wst_data_q <= buf_rdata;
+    end
+  end
+
+  // request arbitration
+  reg [TRK_N-1:0] mreq_cand;
+  wire mreq_any;
+  wire [TRK_W-1:0] mreq_arb_trk;
+  reg mreq_lock_q;
+  reg [TRK_W-1:0] mreq_lock_trk_q;
+
+  assign mreq_trk = mreq_lock_q ? mreq_lock_trk_q : mreq_arb_trk;
+
+  // a reused tracker waits until the write ack of its previous line frees the tag
+  always @* begin
+    mreq_cand = {TRK_N{1'b0}};
+    for (t = 0; t < RD_N; t = t + 1) begin
+      mreq_cand[t] = rd_mrd[t] & ~tag_busy_q[t];
+    end
+    if (wst_valid_q) begin
+      mreq_cand[wst_trk_q] = 1'b1;
+    end
+  end
+
+  aeg_hom_arb #(
+      .N(TRK_N),
+      .W(TRK_W)
+  ) u_mem_arb (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (mreq_cand),
+      .take (mreq_fire),
+      .taken(mreq_trk),
+      .any  (mreq_any),
+      .idx  (mreq_arb_trk)
+  );
+
+  reg [LINE_W-1:0] mreq_addr;
+
+  always @* begin
+    mreq_addr = {LINE_W{1'b0}};
+    for (t = 0; t < TRK_N; t = t + 1) begin
+      if (mreq_trk == t[TRK_W-1:0]) begin
+        mreq_addr = trk_addr_flat[t*LINE_W+:LINE_W];
+      end
+    end
+  end
+
+  assign mem_req_valid = mreq_lock_q | mreq_any;
+  assign mem_req_addr = mreq_addr;
+  assign mem_req_write = wst_valid_q & (wst_trk_q == mreq_trk);
+  assign mem_req_tag = mreq_trk;
+  assign mem_req_data = wst_data_q;
+  assign mreq_fire = mem_req_valid & mem_req_ready;
+  assign mreq_wr_fire = mreq_fire & mem_req_write;
+
+  // hold the choice while memory stalls, so the request stays stable
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mreq_lock_q <= 1'b0;
+      mreq_lock_trk_q <= {TRK_W{1'b0}};
+    end else begin
+      mreq_lock_q <= mem_req_valid & ~mem_req_ready;
+      mreq_lock_trk_q <= mreq_trk;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_busy_q <= {TRK_N{1'b0}};
+    end else begin
+      if (mrsp) begin
+        tag_busy_q[mem_rsp_tag] <= 1'b0;
+      end
+      if (mreq_fire) begin
+        tag_busy_q[mreq_trk] <= 1'b1;
+      end
+    end
+  end
+
+endmodule

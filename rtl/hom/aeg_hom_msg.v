@@ -1,0 +1,276 @@
+module aeg_hom_msg (
+    input wire clk,
+    input wire rst_n,
+
+    // read tracker fields, tracker t in each field's slice t
+    input wire [48*4-1:0] rd_todo_flat,
+    input wire [47:0] rd_own,
+    input wire [48*2-1:0] rd_soc_flat,
+    input wire [48*7-1:0] rd_rid_flat,
+    input wire [48*6-1:0] rd_blt_flat,
+    input wire [48*4-1:0] rd_pres_flat,
+    input wire [47:0] rd_held,
+    input wire [47:0] cmp_cand,
+    input wire [64*42-1:0] trk_addr_flat,
+
+    // writeback tracker fields
+    input wire [15:0] go_cand,
+    input wire [16*7-1:0] wb_rid_flat,
+    input wire [16*2-1:0] wb_soc_flat,
+
+    // line buffer read for completions
+    output wire cf_want,
+    output wire [5:0] cmp_trk,
+    input wire cf_issue,
+    input wire [511:0] buf_rdata,
+
+    // tracker events
+    output wire snp_load,
+    output wire [5:0] snp_trk,
+    output reg [1:0] snp_dst,
+    output wire go_load,
+    output wire [3:0] go_wb,
+    output wire rsp_comp_fire,
+    output reg [5:0] rsp_trk_q,
+
+    // snoops
+    output wire hom_snp_valid,
+    input wire lnk_snp_ready,
+    output wire [79:0] hom_snp_msg,
+    output wire [1:0] hom_snp_dst,
+
+    // completions and writeback grants
+    output wire hom_rsp_valid,
+    input wire lnk_hom_rsp_ready,
+    output wire [79:0] hom_rsp_msg,
+    output wire [1:0] hom_rsp_dst,
+    output wire [511:0] hom_rsp_data
+);
+
+  // shared constants, most of them unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "aeg_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam RD_N = AEG_HOM_RD_N;
+  localparam WB_N = AEG_HOM_WB_N;
+  localparam TRK_N = AEG_HOM_N;
+  localparam TRK_W = AEG_HOM_W;
+  localparam WB_W = 4;
+  localparam SRC_N = AEG_SOCKS;
+  localparam SRC_W = AEG_SOCK_W;
+  localparam LINE_W = AEG_LINE_W;
+  localparam MSG_W = AEG_MSG_W;
+  localparam DATA_W = AEG_DATA_W;
+  localparam RID_W = AEG_RQT_W;
+  localparam ST_W = 2;
+
+  // writeback tracker w is tracker 48 + w
+  localparam [1:0] WB_TOP = 2'b11;
+
+  integer t;
+
+  // unpacked views
+  wire [SRC_N-1:0] rd_todo[0:RD_N-1];
+  wire [SRC_W-1:0] rd_soc[0:RD_N-1];
+  wire [RID_W-1:0] rd_rid[0:RD_N-1];
+  wire [TRK_W-1:0] rd_blt[0:RD_N-1];
+  wire [SRC_N-1:0] rd_pres[0:RD_N-1];
+  wire [LINE_W-1:0] trk_addr[0:TRK_N-1];
+  wire [RID_W-1:0] wb_rid[0:WB_N-1];
+  wire [SRC_W-1:0] wb_soc[0:WB_N-1];
+
+  genvar g;
+  generate
+    for (g = 0; g < RD_N; g = g + 1) begin : g_rd
+      assign rd_todo[g] = rd_todo_flat[g*SRC_N+:SRC_N];
+      assign rd_soc[g]  = rd_soc_flat[g*SRC_W+:SRC_W];
+      assign rd_rid[g]  = rd_rid_flat[g*RID_W+:RID_W];
+      assign rd_blt[g]  = rd_blt_flat[g*TRK_W+:TRK_W];
+      assign rd_pres[g] = rd_pres_flat[g*SRC_N+:SRC_N];
+    end
+    for (g = 0; g < TRK_N; g = g + 1) begin : g_trk
+      assign trk_addr[g] = trk_addr_flat[g*LINE_W+:LINE_W];
+    end
+    for (g = 0; g < WB_N; g = g + 1) begin : g_wb
+      assign wb_rid[g] = wb_rid_flat[g*RID_W+:RID_W];
+      assign wb_soc[g] = wb_soc_flat[g*SRC_W+:SRC_W];
+    end
+  endgenerate
+
+  // snoop output
+  reg snp_valid_q;
+  reg [MSG_W-1:0] snp_msg_q;
+  reg [SRC_W-1:0] snp_dst_q;
+  reg [RD_N-1:0] snp_cand;
+  wire snp_any;
+  reg [MSG_W-1:0] snp_msg;
+  wire snp_free = ~snp_valid_q | lnk_snp_ready;
+
+  always @* begin
+    for (t = 0; t < RD_N; t = t + 1) begin
+      snp_cand[t] = |rd_todo[t];
+    end
+  end
+
+  aeg_hom_arb #(
+      .N(RD_N),
+      .W(TRK_W)
+  ) u_snp_arb (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (snp_cand & {RD_N{snp_free}}),
+      .take (snp_any),
+      .taken(snp_trk),
+      .any  (snp_any),
+      .idx  (snp_trk)
+  );
+
+  always @* begin
+    snp_dst = {SRC_W{1'b0}};
+    for (t = SRC_N - 1; t >= 0; t = t - 1) begin
+      if (rd_todo[snp_trk][t]) begin
+        snp_dst = t[SRC_W-1:0];
+      end
+    end
+    snp_msg = {MSG_W{1'b0}};
+    snp_msg[AEG_MSG_VLD] = 1'b1;
+    snp_msg[AEG_MSG_OPC_LSB+:AEG_OPC_W] = rd_own[snp_trk] ? AEG_MSG_SNP_INV : AEG_MSG_SNP_SHARED;
+    snp_msg[AEG_MSG_ADDR_LSB+:LINE_W] = trk_addr[snp_trk];
+    snp_msg[AEG_MSG_HID_LSB+:TRK_W] = snp_trk;
+    snp_msg[AEG_MSG_SOC_LSB+:SRC_W] = rd_soc[snp_trk];
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snp_valid_q <= 1'b0;
+      snp_msg_q   <= {MSG_W{1'b0}};
+      snp_dst_q   <= {SRC_W{1'b0}};
+    end else if (snp_free) begin
+      snp_valid_q <= snp_any;
+      if (snp_any) begin
+        snp_msg_q <= snp_msg;
+        snp_dst_q <= snp_dst;
+      end
+    end
+  end
+
+  assign hom_snp_valid = snp_valid_q;
+  assign hom_snp_msg   = snp_msg_q;
+  assign hom_snp_dst   = snp_dst_q;
+  assign snp_load      = snp_any;
+
+  // completion and grant output
+  reg rsp_valid_q;
+  reg rsp_comp_q;
+  reg [MSG_W-1:0] rsp_msg_q;
+  reg [SRC_W-1:0] rsp_dst_q;
+  reg [DATA_W-1:0] rsp_data_q;
+  reg cf_q;
+  reg [TRK_W-1:0] cf_trk_q;
+  reg rsp_go_first_q;
+  wire cmp_any;
+  wire go_any;
+  wire rsp_fire = rsp_valid_q & lnk_hom_rsp_ready;
+  wire rsp_idle = (~rsp_valid_q | lnk_hom_rsp_ready) & ~cf_q;
+
+  aeg_hom_arb #(
+      .N(RD_N),
+      .W(TRK_W)
+  ) u_cmp_arb (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (cmp_cand),
+      .take (cf_issue),
+      .taken(cmp_trk),
+      .any  (cmp_any),
+      .idx  (cmp_trk)
+  );
+
+  aeg_hom_arb #(
+      .N(WB_N),
+      .W(WB_W)
+  ) u_go_arb (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (go_cand),
+      .take (go_load),
+      .taken(go_wb),
+      .any  (go_any),
+      .idx  (go_wb)
+  );
+
+  assign go_load = rsp_idle & go_any & (~cmp_any | rsp_go_first_q);
+  assign cf_want = rsp_idle & cmp_any & ~go_load;
+
+  // completion message
+  reg [MSG_W-1:0] cmp_msg;
+  reg [MSG_W-1:0] go_msg;
+
+  always @* begin
+    cmp_msg = {MSG_W{1'b0}};
+    cmp_msg[AEG_MSG_VLD] = 1'b1;
+    cmp_msg[AEG_MSG_OPC_LSB+:AEG_OPC_W] = AEG_MSG_COMP_DATA;
+    cmp_msg[AEG_MSG_ADDR_LSB+:LINE_W] = trk_addr[cf_trk_q];
+    cmp_msg[AEG_MSG_RID_LSB+:RID_W] = rd_rid[cf_trk_q];
+    cmp_msg[AEG_MSG_HID_LSB+:TRK_W] = rd_blt[cf_trk_q];
+    cmp_msg[AEG_MSG_SET_LSB+:SRC_N] = rd_pres[cf_trk_q];
+    cmp_msg[AEG_MSG_ST_LSB+:ST_W] = (rd_held[cf_trk_q] & ~rd_own[cf_trk_q]) ? AEG_ST_S : AEG_ST_E;
+    go_msg = {MSG_W{1'b0}};
+    go_msg[AEG_MSG_VLD] = 1'b1;
+    go_msg[AEG_MSG_OPC_LSB+:AEG_OPC_W] = AEG_MSG_WB_GO;
+    go_msg[AEG_MSG_ADDR_LSB+:LINE_W] = trk_addr[{WB_TOP, go_wb}];
+    go_msg[AEG_MSG_RID_LSB+:RID_W] = wb_rid[go_wb];
+    go_msg[AEG_MSG_HID_LSB+:TRK_W] = {WB_TOP, go_wb};
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_valid_q <= 1'b0;
+      rsp_comp_q <= 1'b0;
+      rsp_trk_q <= {TRK_W{1'b0}};
+      rsp_msg_q <= {MSG_W{1'b0}};
+      rsp_dst_q <= {SRC_W{1'b0}};
+      cf_q <= 1'b0;
+      cf_trk_q <= {TRK_W{1'b0}};
+      rsp_go_first_q <= 1'b0;
+    end else begin
+      cf_q <= cf_issue;
+      if (cf_issue) begin
+        cf_trk_q <= cmp_trk;
+      end
+      if (go_load | cf_issue) begin
+        rsp_go_first_q <= ~go_load;
+      end
+      if (cf_q) begin
+        rsp_valid_q <= 1'b1;
+        rsp_comp_q  <= 1'b1;
+        rsp_trk_q   <= cf_trk_q;
+        rsp_msg_q   <= cmp_msg;
+        rsp_dst_q   <= rd_soc[cf_trk_q];
+      end else if (go_load) begin
+        rsp_valid_q <= 1'b1;
+        rsp_comp_q  <= 1'b0;
+        rsp_trk_q   <= {WB_TOP, go_wb};
+        rsp_msg_q   <= go_msg;
+        rsp_dst_q   <= wb_soc[go_wb];
+      end else if (rsp_fire) begin
+        rsp_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cf_q) begin
+      rsp_data_q <= buf_rdata;
+    end
+  end
+
+  assign hom_rsp_valid = rsp_valid_q;
+  assign hom_rsp_msg   = rsp_msg_q;
+  assign hom_rsp_dst   = rsp_dst_q;
+  assign hom_rsp_data  = rsp_data_q;
+
+  assign rsp_comp_fire = rsp_fire & rsp_comp_q;
+
+endmodule

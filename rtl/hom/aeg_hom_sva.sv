@@ -1,0 +1,186 @@
+module aeg_hom_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic rfa_init_done,
+    input logic up_q,
+
+    input logic [3:0] lnk_hom_rd_valid,
+    input logic [3:0] hom_rd_ready,
+    input logic [3:0] lnk_hom_wb_valid,
+    input logic [3:0] hom_wb_ready,
+    input logic hom_in_ready,
+
+    input logic hom_snp_valid,
+    input logic lnk_snp_ready,
+    input logic [79:0] hom_snp_msg,
+    input logic [1:0] hom_snp_dst,
+    input logic hom_rsp_valid,
+    input logic lnk_hom_rsp_ready,
+    input logic [79:0] hom_rsp_msg,
+    input logic [1:0] hom_rsp_dst,
+    input logic [511:0] hom_rsp_data,
+    input logic mem_req_valid,
+    input logic mem_req_ready,
+    input logic mem_req_write,
+    input logic [41:0] mem_req_addr,
+    input logic [5:0] mem_req_tag,
+    input logic [511:0] mem_req_data,
+    input logic mem_rsp_valid,
+    input logic mem_rsp_ready,
+    input logic [5:0] mem_rsp_tag,
+    input logic mem_rsp_write,
+
+    input logic in_snp,
+    input logic in_dirty,
+    input logic in_ack,
+    input logic in_wbd,
+    input logic [5:0] in_hid,
+    input logic [1:0] in_src_q,
+    input logic [47:0] rd_live_q,
+    input logic [47:0] rd_wait_q,
+    input logic [47:0] rd_dirty_q,
+    input logic [47:0] rd_mout_q,
+    input logic [3:0] rd_todo_q[48],
+    input logic [3:0] rd_pend_q[48],
+    input logic [5:0] rd_blt_q[48],
+    input logic [15:0] wb_live_q,
+    input logic [15:0] wb_wait_q,
+    input logic [15:0] wb_gsel_q,
+    input logic [15:0] wb_data_q,
+    input logic [41:0] trk_addr_q[64],
+    input logic [63:0] tag_busy,
+    input logic [63:0] blt_valid_q,
+    input logic [63:0] blt_ack_q,
+    input logic hom_ser_valid,
+    input logic [41:0] hom_ser_addr,
+    input logic go_load,
+    input logic [3:0] go_wb,
+    input logic rd_fast,
+    input logic ser_any
+);
+
+  localparam RD_N = 48;
+  localparam WB_N = 16;
+  localparam BLT_N = 64;
+
+  // holders of a line that no longer wait for it
+  logic [BLT_N-1:0] blt_waiting;
+  logic [7:0] ser_owners;
+  logic [7:0] go_owners;
+  logic [41:0] go_addr;
+
+  always_comb begin
+    blt_waiting = '0;
+    for (int t = 0; t < RD_N; t++) begin
+      if (rd_live_q[t] && rd_wait_q[t]) begin
+        blt_waiting[rd_blt_q[t]] = 1'b1;
+      end
+    end
+    go_addr = trk_addr_q[{2'b11, go_wb}];
+    ser_owners = '0;
+    go_owners = '0;
+    for (int b = 0; b < BLT_N; b++) begin
+      if (blt_valid_q[b] && !blt_waiting[b]) begin
+        if (u_blt.blt_addr_q[b] == hom_ser_addr) ser_owners++;
+        if (u_blt.blt_addr_q[b] == go_addr) go_owners++;
+      end
+    end
+    for (int w = 0; w < WB_N; w++) begin
+      if (wb_live_q[w] && !wb_wait_q[w]) begin
+        if (trk_addr_q[RD_N+w] == hom_ser_addr) ser_owners++;
+        if (trk_addr_q[RD_N+w] == go_addr) go_owners++;
+      end
+    end
+  end
+
+  // handshakes
+  a_snp_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hom_snp_valid && !lnk_snp_ready |=> hom_snp_valid && $stable(
+      hom_snp_msg
+  ) && $stable(
+      hom_snp_dst
+  ));
+
+  a_rsp_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hom_rsp_valid && !lnk_hom_rsp_ready |=> hom_rsp_valid && $stable(
+      hom_rsp_msg
+  ) && $stable(
+      hom_rsp_dst
+  ) && $stable(
+      hom_rsp_data
+  ));
+
+  a_mem_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_req_valid && !mem_req_ready |=> mem_req_valid && $stable(
+      mem_req_write
+  ) && $stable(
+      mem_req_addr
+  ) && $stable(
+      mem_req_tag
+  ));
+
+  a_mem_data_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_req_valid && mem_req_write && !mem_req_ready |=> $stable(
+      mem_req_data
+  ));
+
+  a_in_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) rfa_init_done && up_q |-> hom_in_ready);
+
+  a_quiet_in_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rfa_init_done |-> hom_rd_ready == 4'd0 && hom_wb_ready == 4'd0 && !mem_rsp_ready && !hom_in_ready);
+
+  a_ready_needs_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((hom_rd_ready & ~lnk_hom_rd_valid) == 4'd0) && ((hom_wb_ready & ~lnk_hom_wb_valid) == 4'd0));
+
+  a_one_take :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      hom_rd_ready
+  ) && $onehot0(
+      hom_wb_ready
+  ));
+
+  // responses only where one is awaited
+  a_snp_rsp_awaited :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_snp |-> in_hid < 6'd48 && rd_pend_q[in_hid][in_src_q] && !rd_todo_q[in_hid][in_src_q]);
+
+  a_one_dirty :
+  assert property (@(posedge clk) disable iff (!rst_n) in_dirty |-> !rd_dirty_q[in_hid]);
+
+  a_ack_awaited :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_ack |-> blt_valid_q[in_hid] && !blt_ack_q[in_hid]);
+
+  a_wb_data_awaited :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_wbd |-> in_hid >= 6'd48 && wb_gsel_q[in_hid[3:0]] && !wb_data_q[in_hid[3:0]]);
+
+  a_mem_rsp_awaited :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_rsp_valid && mem_rsp_ready |-> tag_busy[mem_rsp_tag]
+      && (mem_rsp_write || (mem_rsp_tag < 6'd48 && rd_mout_q[mem_rsp_tag])));
+
+  a_mem_tag_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_req_valid && mem_req_ready |-> !tag_busy[mem_req_tag]);
+
+  // one owner per line
+  a_ser_one_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) hom_ser_valid |-> ser_owners == 8'd1);
+
+  a_go_one_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) go_load |-> go_owners == 8'd1);
+
+  a_one_ser :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rd_fast && ser_any));
+
+endmodule
+
+bind aeg_hom aeg_hom_sva u_sva (.*);
