@@ -1,0 +1,274 @@
+Aegirine-SF unit testbenches
+============================
+
+The filter pipeline and the home serializer have testbenches of their own, in
+addition to the top-level testbench. Each one instantiates its unit with the
+connections of ``aeg_top`` and plays every neighbour with bus-functional models.
+Its reference model is written from the interface specification and never
+reads the design. Both benches draw every random choice from one xorshift
+generator seeded from ``+seed``, start from a random initial state
+(``+verilator+rand+reset+2``) and end a hung test with a cycle watchdog.
+
+Every test prints one final line, ``PASS <test> seed=<n> ...`` or
+``FAIL <test> seed=<n> ...``, and a failing test exits through ``$fatal``. A
+check that found nothing to check fails the test. On failure the first five
+messages of each kind of error are printed with their cycle, followed by a
+count per kind.
+
+Build and run
+-------------
+
+Each bench is compiled with the design file lists and its own list::
+
+   verilator --binary --timing --assert -O2 -x-assign unique -x-initial unique \
+     -Irtl/include -f rtl/macros.f -f rtl/aeg.f -f rtl/sva.f \
+     -f dv/unit/rfa/rfa.f --top-module tb_rfa -Mdir build/unit/rfa -o tb
+   build/unit/rfa/tb +test=random +seed=1 +verilator+rand+reset+2
+
+The home bench is built the same way from ``dv/unit/hom/hom.f`` with
+``--top-module tb_hom``.
+
+Filter pipeline bench
+---------------------
+
+``tb_rfa`` instantiates ``aeg_rfa`` and ``aeg_rse`` connected as in
+``aeg_top``. The bench drives the five op channels, the mode inputs and the
+socket number, and stands in for ``aeg_rqt`` and ``aeg_biv``.
+
+.. list-table:: Files
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``dv/unit/rfa/rfa_model.sv``
+     - Filter model (every entry of every bank), sharer and socket-mask
+       conversion, snoop set and probe merge rules
+   * - ``dv/unit/rfa/rfa_macro_spy.sv``
+     - Checker bound into every filter macro that records its writes
+   * - ``dv/unit/rfa/tb_rfa.sv``
+     - Channel drivers, tracker and slot models, result checks
+   * - ``dv/unit/rfa/rfa_tests.svh``
+     - Tests
+   * - ``dv/unit/rfa/rfa.f``
+     - File list
+
+Stimulus
+~~~~~~~~
+
+Each op channel has a queue of op records and presents them with random idle
+cycles, holding valid and the record until ready. An op on ``rqt_req_op`` can
+be killed with ``rqt_cancel_p1`` in the cycle after its acceptance.
+
+The tracker model records a read tracker from every read result that hit or
+allocated, with its line and way, and retires it after a random time with a
+pulse on ``rqt_wake_*``. The slot model takes every victim reported on the
+result bus into the named slot and frees it after a random time with a pulse
+on ``biv_slot_freed``. The P2 searches are answered from the registered state of
+these two models together with the result on the bus in the same cycle, which
+carries the op that left P3 one cycle earlier. ``biv_free_mask`` is the
+registered set of free slots.
+
+Checks
+~~~~~~
+
+Results are checked in the order in which ops were accepted. For every op the
+model predicts the fields below from its own filter contents, the mode that the
+op sampled in its acceptance cycle, the P2 answers that the bench gave and the
+free slots that the bench showed in P3. The model then applies the op.
+
+.. list-table:: Result checks
+   :header-rows: 1
+
+   * - Check
+     - Rule
+   * - Timing
+     - The result of an op accepted in cycle t is valid in cycle t+4, and no
+       other cycle has a result. A cancelled op has none.
+   * - Acceptance
+     - At most one op per cycle, none before ``rfa_init_done``, never two ops
+       of one bank and set in consecutive cycles. A channel other than
+       ``rqt_mrg`` waits no more than 16 cycles.
+   * - Own fields
+     - Type, id, address, socket, epoch and filter enable of the op
+   * - Hit and way
+     - Hit when a valid entry holds the tag, and the way of that entry
+   * - State before
+     - Region state and sharer mask before the op, Invalid and none on a miss
+   * - Snoop set
+     - For reads that hit or allocate, from the snoop set table
+   * - Replacement
+     - A miss takes an active unpinned way, an Invalid one if any, else one
+       with the fewest presence bits. The tie-break is not predicted. A victim
+       with presence bits moves into a free slot with its region and
+       presence. Retry only when no way qualifies or a victim with presence
+       bits finds no free slot.
+   * - Slot park
+     - A read to a region held by a slot gets ``park_slot`` and changes
+       nothing
+   * - Snoops
+     - ``line_pres`` and ``region_pres``, sharer recording, Private to Shared
+       and the SnpInv presence rule with ``rqt_line_busy_p2``
+   * - Wake
+     - Set when a retirement of the op's set or any slot release happened in
+       the cycles from P0 to P3 of the op
+   * - Sweeps
+     - Departure clears the sharer bit. Way and flush sweeps evict, drop or
+       report pinned entries.
+
+The bench checks that no channel is ready and no result is valid while the
+unit is in reset, that ``rfa_init_done`` rises 256 to 260 cycles after reset,
+and that no channel is ready before it. At the end
+of every test, once the write buffers have drained, every row of every bank is
+rebuilt from the writes seen at the macro ports and compared with the model.
+
+Tests
+~~~~~
+
+.. list-table:: Filter pipeline tests
+   :header-rows: 1
+
+   * - Test
+     - Contents
+   * - ``init``
+     - Ops offered during the walk, a reset under random traffic, and the walk
+       again
+   * - ``hit``
+     - Miss and allocation, hit on a second line, eviction, snoops to present
+       and absent lines
+   * - ``miss_alloc``
+     - Eight regions in one set, replacement of the region with the fewest
+       lines, a region with no lines dropped
+   * - ``snoop_sets``
+     - Snoop set in Unknown, Shared (masked by members) and Private, on a miss
+       and in broadcast mode
+   * - ``snoop_private``
+     - A snoop turns Private into Shared and records its requester
+   * - ``snpinv``
+     - SnpInv with and without a busy line, region present through a tracker
+   * - ``evict``
+     - Evictions clear presence in the entry and in a slot
+   * - ``slot_park``
+     - Reads to a slot-held region park until the slot frees
+   * - ``merge``
+     - Probe merges: present, absent, observed, and the transitions to Shared
+       and Private
+   * - ``way_mask``
+     - Allocation inside a reduced way mask, Retry when its ways are pinned
+   * - ``pinned_retry``
+     - Retry with every way pinned, and with every slot busy
+   * - ``wake``
+     - A retirement and a slot release while a read is in flight
+   * - ``same_set``
+     - Ops of one set offered together, a miss two ops behind a hit, a snoop
+       and a SnpInv directly behind a miss
+   * - ``sweep``
+     - Departure, way-mask and flush sweeps, with a pinned entry
+   * - ``random``
+     - 100,000 cycles of every op type over four sets with random pins, slots
+       and cancels
+   * - ``random_busy``
+     - Every channel always valid, for the starvation guard
+   * - ``random_modes``
+     - Random changes of filter enable, members and epoch under traffic
+   * - ``random_ways``
+     - Random changes of the active way mask under traffic, with no sweep
+
+Home serializer bench
+---------------------
+
+``tb_hom`` instantiates ``aeg_hom`` alone with the ports of its instance in
+``aeg_top``. The bench plays the request queue heads of four source sockets,
+the snooped sockets, the requesters and memory.
+
+.. list-table:: Files
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``dv/unit/hom/hom_model.sv``
+     - Request record, message packing, granted state and present vector
+   * - ``dv/unit/hom/tb_hom.sv``
+     - Queue heads, snooped sockets, requesters, memory, checks
+   * - ``dv/unit/hom/hom_tests.svh``
+     - Tests
+   * - ``dv/unit/hom/hom.f``
+     - File list
+
+Stimulus
+~~~~~~~~
+
+A source never has two requests of one line in flight, as the LLC port rules
+require. Each read carries a random snoop set without its own socket and
+decides in advance how every snooped socket answers, with at most one dirty
+answer (SnpData, M). Snoop responses, CompAck and WbData return on
+``lnk_hom`` after random delays and in any order. CompData and WbGo, and the
+snoops, are accepted with random backpressure. Memory answers out of order
+after a random latency and can refuse writes at the port or hold their
+acknowledges.
+
+Checks
+~~~~~~
+
+.. list-table:: Home checks
+   :header-rows: 1
+
+   * - Check
+     - Rule
+   * - Serialization
+     - One ``hom_ser_valid`` per read with its address, opcode, socket,
+       tracker and snoop set. A read or WbGo takes a line only after the
+       previous owner has been released, and waiters are served in arrival
+       order.
+   * - Release
+     - A read is released after CompAck and the acknowledge of its dirty
+       write, a writeback after WbData and its write acknowledge
+   * - Snoops
+     - Only after serialization, exactly the sockets of the set, one each,
+       SnpShared for RdShared and SnpInv for RdOwn
+   * - Completion
+     - After every snoop response and the memory read. Granted state per
+       the granted state table, present vector, and data equal to the dirty
+       data, or the line's last written value
+   * - Memory
+     - One read per read request while it owns the line. One write with the
+       dirty data or the WbData, none for a clean read or a cancelled WbData.
+       No tag reused while outstanding, and no stale line handed on.
+   * - Pools
+     - At most 48 reads before CompData, 16 writebacks before WbGo and 64
+       completed reads waiting for CompAck
+   * - Reset and initialization
+     - No ready and no valid in reset or before ``rfa_init_done``
+
+Tests
+~~~~~
+
+.. list-table:: Home serializer tests
+   :header-rows: 1
+
+   * - Test
+     - Contents
+   * - ``read_flow``
+     - Reads with no snoop, clean snoops, a shared answer and RdOwn
+   * - ``dirty_snoop``
+     - Dirty answers for RdShared and RdOwn, then readers of those lines
+   * - ``wb_flow``
+     - Writebacks, one cancelled, then readers of those lines
+   * - ``line_conflict``
+     - Four sources on one line, with writebacks and dirty answers
+   * - ``mem_write_stall``
+     - Write acknowledges held while clean reads reuse the trackers, then
+       writes refused at the port
+   * - ``pool``
+     - Snoop answers held until the 48 read trackers are busy, then
+       writebacks that must be taken and granted
+   * - ``blt_full``
+     - CompAck held until 64 completed lines are blocked, then released
+   * - ``random``
+     - 20,000 cycles of mixed traffic
+   * - ``random_conflict``
+     - Most requests on four lines, many dirty answers
+   * - ``random_stall``
+     - Heavy backpressure and periods of refused writes
+   * - ``reset``
+     - Reset under traffic, then requests waiting at the queue heads when
+       initialization ends, then traffic again

@@ -1,0 +1,3 @@
++incdir+dv/unit/hom
+dv/unit/hom/hom_model.sv
+dv/unit/hom/tb_hom.sv

@@ -1,0 +1,186 @@
+  function automatic logic [41:0] L(int n);
+    return line_base + 42'(n) * 42'd64 + 42'd7;
+  endfunction
+
+  function automatic void expect_(bit ok, string what);
+    if (!ok) fail("directed", what);
+  endfunction
+
+  function automatic void release_holds();
+    hold_snoops = 0;
+    hold_acks = 0;
+    hold_write_acks = 0;
+    foreach (to_home[i]) if (to_home[i].when > cyc + 1000000) to_home[i].when = cyc + urange(1, 20);
+    foreach (mem_q[i]) if (mem_q[i].when > cyc + 1000000) mem_q[i].when = cyc + urange(1, 20);
+  endfunction
+
+  task automatic t_read_flow();
+    void'(push_req(0, K_RD_SHARED, L(1), 4'b0000));
+    void'(push_req(1, K_RD_SHARED, L(2), 4'b1101, -1, 4'b0000, 4'b0101));
+    void'(push_req(2, K_RD_SHARED, L(3), 4'b0011, -1, 4'b0010, 4'b0011));
+    void'(push_req(3, K_RD_OWN, L(4), 4'b0111, -1, 4'b0111, 4'b0000));
+    void'(push_req(socket_id, K_RD_OWN, L(5), 4'b1111, -1, 4'b0000, 4'b1111));
+    drain(5000);
+    expect_(n_comp == 5 && n_comp_s == 1, $sformatf("five completions, one shared (%0d, %0d)", n_comp, n_comp_s));
+    expect_(n_mem_wr == 0 && n_mem_rd == 5, "clean reads write nothing");
+  endtask
+
+  task automatic t_dirty_snoop();
+    void'(push_req(0, K_RD_SHARED, L(1), 4'b1110, 2, 4'b0100, 4'b0110));
+    void'(push_req(1, K_RD_OWN, L(2), 4'b1101, 3, 4'b1001, 4'b1000));
+    void'(push_req(2, K_RD_SHARED, L(3), 4'b0001, 0, 4'b0000, 4'b0000));
+    drain(5000);
+    // a later reader of each line must see the dirty data
+    void'(push_req(3, K_RD_SHARED, L(1), 4'b0000));
+    void'(push_req(3, K_RD_SHARED, L(2), 4'b0000));
+    void'(push_req(0, K_RD_OWN, L(3), 4'b0000));
+    drain(5000);
+    expect_(n_snpdata == 3 && n_mem_wr == 3, $sformatf("three dirty snoops written back (%0d, %0d)", n_snpdata, n_mem_wr));
+  endtask
+
+  task automatic t_wb_flow();
+    void'(push_req(0, K_WB, L(1)));
+    void'(push_req(1, K_WB, L(2), 0, -1, 0, 0, 1));
+    void'(push_req(socket_id, K_WB, L(3)));
+    drain(5000);
+    void'(push_req(2, K_RD_SHARED, L(1), 4'b0000));
+    void'(push_req(3, K_RD_SHARED, L(2), 4'b0000));
+    void'(push_req(0, K_RD_OWN, L(3), 4'b0000));
+    drain(5000);
+    expect_(n_wbgo == 3 && n_wbdata_cancel == 1 && n_mem_wr == 2, "two writebacks written, one cancelled");
+  endtask
+
+  task automatic t_line_conflict();
+    for (int round = 0; round < 12; round++) begin
+      logic [41:0] x;
+      x = L(100 + round);
+      for (int s = 0; s < 4; s++) begin
+        int k;
+        k = (s + round) % 4;
+        if (k == 3 && round % 2 == 1) void'(push_req(s, K_WB, x, 0, -1, 0, 0, round % 4 == 1));
+        else void'(push_req(s, (round + s) % 3 == 0 ? K_RD_OWN : K_RD_SHARED, x, 4'(rnd()), round % 3 == 0 ? urange(0, 3) : -1,
+                            4'(rnd()), 4'(rnd())));
+      end
+      if (round % 3 == 2) drain(8000);
+    end
+    drain(8000);
+    expect_(n_conflict_wait >= 30, $sformatf("line handed over between waiters (%0d)", n_conflict_wait));
+  endtask
+
+  task automatic t_mem_write_stall();
+    // dirty lines whose write acknowledges wait while clean reads reuse the trackers
+    hold_write_acks = 1;
+    for (int i = 0; i < 6; i++) void'(push_req(i % 4, K_RD_OWN, L(i), 4'b1111, (i + 1) % 4, 4'b1111, 4'b1111));
+    for (int i = 0; i < 4; i++) void'(push_req(i, K_WB, L(10 + i)));
+    wait_cycles(300);
+    for (int n = 0; n < 160; n++) void'(push_req(n % 4, K_RD_SHARED, L(200 + n), 4'(rnd()), -1, 4'(rnd()), 4'(rnd())));
+    // readers of the dirty lines queue behind the pending writes
+    for (int i = 0; i < 6; i++) void'(push_req((i + 2) % 4, K_RD_SHARED, L(i), 4'b0000));
+    wait_cycles(1500);
+    expect_(n_mem_wr == 10, $sformatf("writes issued (%0d)", n_mem_wr));
+    expect_(n_comp >= 150, $sformatf("completions went out while writes were pending (%0d)", n_comp));
+    expect_(n_comp <= 166, "readers of the dirty lines waited");
+    release_holds();
+    drain(10000);
+    // then writes refused at the port for a while
+    @(negedge clk);
+    write_stall = 1;
+    for (int i = 0; i < 6; i++) void'(push_req(i % 4, K_RD_SHARED, L(20 + i), 4'b1111, (i + 1) % 4, 4'b1111, 4'b1111));
+    for (int n = 0; n < 40; n++) void'(push_req(n % 4, K_RD_SHARED, L(400 + n), 4'(rnd()), -1, 4'(rnd()), 4'(rnd())));
+    wait_cycles(600);
+    @(negedge clk);
+    write_stall = 0;
+    drain(10000);
+    expect_(n_mem_wr >= 14, $sformatf("every dirty line written (%0d)", n_mem_wr));
+  endtask
+
+  task automatic t_pool();
+    hold_snoops = 1;
+    for (int n = 0; n < 60; n++) void'(push_req(n % 4, K_RD_SHARED, L(300 + n), 4'b1111, -1, 4'b0000, 4'b0000));
+    wait_cycles(400);
+    expect_(max_rd_busy == AEG_HOM_RD_N, $sformatf("read pool filled (%0d)", max_rd_busy));
+    for (int n = 0; n < 12; n++) void'(push_req(n % 4, K_WB, L(500 + n), 0, -1, 0, 0, n % 3 == 0));
+    wait_cycles(400);
+    expect_(n_wb_taken_full > 0, "writebacks taken while every read tracker is busy");
+    expect_(n_wbgo == 12, $sformatf("writebacks granted while reads wait (%0d)", n_wbgo));
+    release_holds();
+    drain(10000);
+  endtask
+
+  task automatic t_blt_full();
+    // lines stay blocked after CompData until CompAck
+    hold_acks = 1;
+    for (int n = 0; n < 90; n++) void'(push_req(n % 4, K_RD_SHARED, L(700 + n), 4'b0000));
+    for (int s = 0; s < 4; s++) void'(push_req((s + 1) % 4, K_RD_OWN, L(700 + s), 4'b0000));
+    wait_cycles(1500);
+    expect_(n_comp >= AEG_HOM_RD_N && n_comp <= AEG_BLT_N,
+            $sformatf("completions stop when the blocked-line table is full (%0d)", n_comp));
+    release_holds();
+    drain(10000);
+  endtask
+
+  task automatic t_random(int cycles);
+    gen_on = 1;
+    wait_cycles(cycles);
+    gen_on = 0;
+  endtask
+
+  task automatic t_reset();
+    gen_on = 1;
+    wait_cycles(3000);
+    @(negedge clk);
+    rst_n <= 1'b0;
+    wait_cycles(3);
+    gen_on = 0;
+    @(negedge clk);
+    rst_n <= 1'b1;
+    wait_cycles(1);
+    // requests wait at the queue heads for the first cycle after initialization
+    for (int s = 0; s < 4; s++) void'(push_req(s, s % 2 ? K_RD_OWN : K_RD_SHARED, L(600 + s), 4'b1111, -1, 4'(rnd()), 4'(rnd())));
+    void'(push_req(1, K_WB, L(610)));
+    wait_init();
+    gen_on = 1;
+    wait_cycles(3000);
+    gen_on = 0;
+  endtask
+
+  task automatic run_test(string name);
+    case (name)
+      "read_flow": t_read_flow();
+      "dirty_snoop": t_dirty_snoop();
+      "wb_flow": t_wb_flow();
+      "line_conflict": t_line_conflict();
+      "mem_write_stall": t_mem_write_stall();
+      "pool": t_pool();
+      "blt_full": t_blt_full();
+      "random": t_random(20000);
+      "random_conflict": begin
+        hot_pct = 85;
+        hot_lines = 4;
+        dirty_pct = 40;
+        t_random(20000);
+      end
+      "random_stall": begin
+        rsp_ready_pct = 40;
+        snp_ready_pct = 40;
+        mem_ready_pct = 50;
+        mem_lat_max = 120;
+        max_out = 40;
+        gen_rate = 40;
+        ack_delay_max = 200;
+        fork
+          t_random(20000);
+          repeat (20) begin
+            wait_cycles(urange(200, 800));
+            @(negedge clk);
+            write_stall = !write_stall;
+            hold_write_acks = write_stall;
+            if (!hold_write_acks) foreach (mem_q[i]) if (mem_q[i].when > cyc + 1000000) mem_q[i].when = cyc + urange(1, 20);
+          end
+        join
+        write_stall = 0;
+      end
+      "reset": t_reset();
+      default: fail("test", $sformatf("unknown test %s", name));
+    endcase
+  endtask

@@ -1,0 +1,529 @@
+  // directed tests run with socket 1 of four members, so the other sockets
+  // are 0, 2 and 3 (sharer bits 0, 1 and 2)
+
+  localparam logic [3:0] OTHERS = 4'b1101;
+
+  function automatic logic [41:0] A(int tag, int set, int bank, int lidx);
+    return line_addr(26'(tag), 8'(set), 2'(bank), 6'(lidx));
+  endfunction
+
+  // allocate 8 regions in one set, region i with lines[i] lines, and return their ways
+  task automatic fill_set(int bank, int set, int base_tag, int lines[8], output int way[8]);
+    res_t r;
+    for (int i = 0; i < 8; i++) begin
+      for (int l = 0; l < lines[i]; l++) begin
+        rd(A(base_tag + i, set, bank, l), r);
+        expect_(!r.retry && !r.park, $sformatf("fill read tag %0d line %0d not placed", base_tag + i, l));
+        if (l == 0) way[i] = r.way;
+      end
+    end
+    for (int i = 0; i < 8; i++)
+      for (int j = 0; j < i; j++) expect_(way[i] != way[j], "fill placed two regions in one way");
+  endtask
+
+  task automatic evict(logic [41:0] la, output res_t r);
+    do_op(CH_REQ, mk_op(AEG_OP_EVICT_CLEAN, la, 2), r);
+  endtask
+
+  task automatic snoop(logic [41:0] la, int soc, bit inv, output res_t r);
+    do_op(CH_SNP, mk_op(inv ? AEG_OP_SNP_INV : AEG_OP_SNP_SHARED, la, 5, soc), r);
+  endtask
+
+  task automatic merge(logic [41:0] la, logic [3:0] mset, logic [3:0] mpres, logic [3:0] mobs, output res_t r);
+    do_op(CH_MRG, mk_op(AEG_OP_MERGE, la, 7, 0, mset, mpres, mobs), r);
+  endtask
+
+  task automatic wait_accepted(int seq);
+    while (res_log[seq].acc < 0) @(negedge clk);
+  endtask
+
+  task automatic t_init();
+    int s[5];
+    res_t r;
+    // offered during the walk, accepted only after it
+    s[0] = push(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(3, 1, 0, 0), 1));
+    s[1] = push(CH_SNP, mk_op(AEG_OP_SNP_SHARED, A(4, 2, 0, 0), 2, 0));
+    s[2] = push(CH_MRG, mk_op(AEG_OP_MERGE, A(5, 3, 0, 0), 3, 0, OTHERS, 0, 0));
+    s[3] = push(CH_RPL, mk_op(AEG_OP_RD_OWN, A(6, 4, 0, 0), 4));
+    s[4] = push(CH_SWP, mk_op(AEG_OP_SWP_DEPART, A(0, 5, 0, 0), 0, 2));
+    wait_init();
+    for (int i = 0; i < 5; i++) wait_seq(s[i]);
+    r = res(s[0]);
+    expect_(!r.hit && !r.retry && r.rstate == AEG_RS_INV && r.sset == OTHERS, "first read after the walk");
+    r = res(s[1]);
+    expect_(!r.hit && !r.line_pres && !r.region_pres, "snoop to an empty filter");
+    settle();
+    // reset in the middle of traffic, then the walk again
+    auto_retire = 1;
+    auto_free = 1;
+    gap_pct = 10;
+    gen_sets = 2;
+    gen_tags = 12;
+    gen_set_list[0] = 10'h013;
+    gen_set_list[1] = 10'h2A1;
+    gen_rate = '{10, 30, 60, 15, 0};
+    gen_on = 1;
+    wait_cycles(800);
+    do_reset(3);
+    gen_on = 0;
+    foreach (chq[c]) chq[c].delete();
+    wait_init();
+    s[0] = push(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(3, 1, 0, 0), 1));
+    wait_seq(s[0]);
+    r = res(s[0]);
+    expect_(!r.hit && r.rstate == AEG_RS_INV, "read after a reset under traffic misses");
+    gen_on = 1;
+    wait_cycles(800);
+    gen_on = 0;
+  endtask
+
+  task automatic t_hit();
+    res_t r;
+    int w0;
+    wait_init();
+    rd(A(5, 3, 1, 3), r);
+    expect_(!r.hit && !r.retry && !r.park && r.sset == OTHERS && r.rstate == AEG_RS_INV, "miss allocates");
+    w0 = r.way;
+    rd(A(5, 3, 1, 9), r, 1);
+    expect_(r.hit && r.way == w0 && r.rstate == AEG_RS_UNK && r.sset == OTHERS, "second line hits Unknown");
+    retire_all();
+    settle();
+    evict(A(5, 3, 1, 3), r);
+    expect_(r.hit, "eviction hits");
+    snoop(A(5, 3, 1, 3), 0, 0, r);
+    expect_(r.hit && !r.line_pres && r.region_pres, "snoop after eviction sees no line");
+    snoop(A(5, 3, 1, 9), 0, 0, r);
+    expect_(r.hit && r.line_pres && r.region_pres, "snoop sees the other line");
+    rd(A(5, 3, 1, 3), r);
+    expect_(r.hit && r.rstate == AEG_RS_UNK && r.rshr == 4'b0001, "snoop recorded its requester");
+  endtask
+
+  task automatic t_miss_alloc();
+    res_t r;
+    int way[8];
+    int lines[8] = '{1, 2, 3, 2, 4, 2, 3, 2};
+    wait_init();
+    fill_set(2, 7, 1, lines, way);
+    retire_all();
+    settle();
+    rd(A(20, 7, 2, 0), r);
+    expect_(!r.retry && r.way == way[0] && r.vic_valid && r.vic_region == {26'd1, 8'd7, 2'd2} &&
+            r.vic_pres == 64'h1, "fewest lines is the victim");
+    // a region with no lines left is dropped
+    evict(A(2, 7, 2, 0), r);
+    evict(A(2, 7, 2, 1), r);
+    retire_all();
+    settle();
+    rd(A(21, 7, 2, 5), r);
+    expect_(!r.retry && r.way == way[1] && !r.vic_valid, "empty region dropped");
+  endtask
+
+  task automatic t_snoop_sets();
+    res_t r;
+    wait_init();
+    rd(A(1, 5, 0, 0), r);
+    rd(A(1, 5, 0, 1), r);
+    expect_(r.hit && r.rstate == AEG_RS_UNK && r.sset == OTHERS, "Unknown snoops every other member");
+    merge(A(1, 5, 0, 0), OTHERS, 4'b0100, 4'b0000, r);
+    rd(A(1, 5, 0, 2), r);
+    expect_(r.hit && r.rstate == AEG_RS_SHD && r.rshr == 4'b0100 && r.sset == 4'b0100, "Shared snoops its sharers");
+    cfg_members <= 4'b1011;
+    wait_cycles(2);
+    rd(A(1, 5, 0, 3), r);
+    expect_(r.hit && r.sset == 4'b0000, "sharers masked by members");
+    rd(A(9, 5, 0, 3), r);
+    expect_(!r.hit && r.sset == 4'b1001, "miss snoops every other member");
+    cfg_members <= 4'b1111;
+    rd(A(2, 5, 0, 0), r);
+    merge(A(2, 5, 0, 0), OTHERS, 4'b0000, 4'b0000, r);
+    rd(A(2, 5, 0, 1), r);
+    expect_(r.hit && r.rstate == AEG_RS_PRV && r.sset == 4'b0000, "Private snoops nobody");
+    cfg_filter_en <= 1'b0;
+    wait_cycles(2);
+    rd(A(2, 5, 0, 2), r);
+    expect_(r.hit && r.rstate == AEG_RS_PRV && r.sset == OTHERS && !r.cancelled, "broadcast mode");
+    cfg_filter_en <= 1'b1;
+    wait_cycles(2);
+    rd(A(2, 5, 0, 3), r);
+    expect_(r.hit && r.sset == 4'b0000, "filter enabled again");
+  endtask
+
+  task automatic t_snoop_private();
+    res_t r;
+    wait_init();
+    rd(A(3, 6, 3, 4), r);
+    merge(A(3, 6, 3, 4), OTHERS, 4'b0000, 4'b0000, r);
+    snoop(A(3, 6, 3, 4), 3, 0, r);
+    expect_(r.hit && r.rstate == AEG_RS_PRV && r.line_pres && r.region_pres, "snoop finds Private");
+    rd(A(3, 6, 3, 5), r);
+    expect_(r.hit && r.rstate == AEG_RS_SHD && r.rshr == 4'b1000 && r.sset == 4'b1000, "snoop turned Private into Shared");
+    // a snoop to a region the filter does not hold
+    snoop(A(4, 6, 3, 0), 0, 1, r);
+    expect_(!r.hit && !r.line_pres && !r.region_pres, "snoop miss");
+  endtask
+
+  task automatic t_snpinv();
+    res_t r;
+    wait_init();
+    rd(A(4, 8, 1, 2), r);
+    snoop(A(4, 8, 1, 2), 0, 1, r);
+    expect_(r.hit && r.line_pres, "SnpInv with the line busy");
+    snoop(A(4, 8, 1, 2), 2, 0, r);
+    expect_(r.line_pres, "line busy keeps the presence bit");
+    retire_all();
+    settle();
+    snoop(A(4, 8, 1, 2), 0, 1, r);
+    expect_(r.line_pres, "SnpInv without busy line");
+    snoop(A(4, 8, 1, 2), 2, 0, r);
+    expect_(!r.line_pres && !r.region_pres, "SnpInv cleared the last line");
+    rd(A(4, 8, 1, 7), r);
+    expect_(r.hit && r.rshr == 4'b0101, "both requesters recorded");
+    snoop(A(4, 8, 1, 6), 3, 0, r);
+    expect_(!r.line_pres && r.region_pres, "tracker in the region makes it present");
+  endtask
+
+  // move one region of a full set into a slot and return the slot; the
+  // other regions stay pinned so the victim does not depend on the count
+  task automatic make_victim(int bank, int set, int base_tag, output int slot_idx);
+    res_t r;
+    int way[8];
+    int lines[8] = '{1, 2, 2, 2, 2, 2, 2, 2};
+    fill_set(bank, set, base_tag, lines, way);
+    retire_line(A(base_tag, set, bank, 0));
+    settle();
+    rd(A(base_tag + 20, set, bank, 0), r);
+    expect_(r.vic_valid && r.vic_region == {26'(base_tag), 8'(set), 2'(bank)}, "victim moved to a slot");
+    slot_idx = r.vic_slot;
+    retire_all();
+    settle();
+  endtask
+
+  task automatic t_evict();
+    res_t r;
+    int k;
+    wait_init();
+    rd(A(6, 9, 0, 1), r);
+    rd(A(6, 9, 0, 2), r);
+    retire_all();
+    settle();
+    evict(A(6, 9, 0, 1), r);
+    do_op(CH_REQ, mk_op(AEG_OP_WB_DIRTY, A(6, 9, 0, 2), 3), r);
+    expect_(r.hit, "WbDirty hits");
+    snoop(A(6, 9, 0, 2), 0, 0, r);
+    expect_(!r.line_pres && !r.region_pres, "evictions cleared the region");
+    make_victim(1, 12, 40, k);
+    rd(A(40, 12, 1, 1), r);
+    rd(A(41, 12, 1, 0), r);
+    // the region held by a slot loses its bit there
+    snoop(A(40, 12, 1, 0), 0, 0, r);
+    expect_(r.slot_hit && r.slot == k && r.line_pres && r.region_pres, "snoop answered from the slot");
+    evict(A(40, 12, 1, 0), r);
+    expect_(!r.hit && r.slot_hit && r.slot == k, "eviction to a slot region");
+    snoop(A(40, 12, 1, 0), 0, 0, r);
+    expect_(r.slot_hit && !r.line_pres && r.region_pres, "slot bit cleared");
+  endtask
+
+  task automatic t_slot_park();
+    res_t r;
+    int k;
+    wait_init();
+    make_victim(2, 30, 60, k);
+    rd(A(60, 30, 2, 5), r);
+    expect_(r.park && !r.hit && !r.retry && r.slot_hit && r.slot == k, "read to a slot region parks");
+    do_op(CH_RPL, mk_op(AEG_OP_RD_OWN, A(60, 30, 2, 6), 9), r);
+    expect_(r.park, "re-entry parks again");
+    free_slot(k);
+    settle();
+    do_op(CH_RPL, mk_op(AEG_OP_RD_OWN, A(60, 30, 2, 6), 9), r);
+    expect_(!r.park && !r.hit && !r.retry, "read allocates after the slot frees");
+  endtask
+
+  task automatic t_merge();
+    res_t r;
+    wait_init();
+    rd(A(7, 11, 3, 0), r);
+    merge(A(7, 11, 3, 0), OTHERS, 4'b0101, 4'b0000, r);
+    expect_(r.hit && r.rstate == AEG_RS_UNK, "merge into Unknown");
+    rd(A(7, 11, 3, 1), r);
+    expect_(r.rstate == AEG_RS_SHD && r.rshr == 4'b0101, "Unknown became Shared");
+    merge(A(7, 11, 3, 0), 4'b0101, 4'b0000, 4'b0100, r);
+    rd(A(7, 11, 3, 2), r);
+    expect_(r.rstate == AEG_RS_SHD && r.rshr == 4'b0100, "observed snoop keeps its bit");
+    merge(A(7, 11, 3, 0), 4'b1000, 4'b1000, 4'b0000, r);
+    rd(A(7, 11, 3, 3), r);
+    expect_(r.rshr == 4'b1100, "present sets a bit");
+    merge(A(7, 11, 3, 0), 4'b0001, 4'b0000, 4'b0000, r);
+    rd(A(7, 11, 3, 4), r);
+    expect_(r.rshr == 4'b1100, "absent socket that was no sharer");
+    merge(A(7, 11, 3, 0), 4'b1100, 4'b0000, 4'b0000, r);
+    rd(A(7, 11, 3, 5), r);
+    expect_(r.rstate == AEG_RS_PRV && r.rshr == 4'b0000, "Shared with no sharer left became Private");
+    rd(A(8, 11, 3, 0), r);
+    merge(A(8, 11, 3, 0), OTHERS, 4'b0000, 4'b0000, r);
+    rd(A(8, 11, 3, 1), r);
+    expect_(r.rstate == AEG_RS_PRV, "Unknown with nobody present became Private");
+    merge(A(9, 11, 3, 0), OTHERS, OTHERS, 4'b0000, r);
+    expect_(!r.hit, "merge to an absent region");
+    rd(A(9, 11, 3, 0), r);
+    expect_(!r.hit, "merge allocated nothing");
+  endtask
+
+  task automatic t_way_mask();
+    res_t r;
+    int s;
+    wait_init();
+    cfg_way_mask <= 8'h0F;
+    wait_cycles(2);
+    for (int i = 0; i < 4; i++) begin
+      rd(A(10 + i, 40, 1, 0), r);
+      expect_(!r.retry && r.way < 4, "allocation inside the way mask");
+    end
+    rd(A(14, 40, 1, 0), r);
+    expect_(r.retry && !r.vic_valid, "active ways pinned gives Retry");
+    cfg_way_mask <= 8'hFF;
+    wait_cycles(2);
+    rd(A(14, 40, 1, 0), r);
+    expect_(!r.retry && r.way >= 4, "mask widened");
+    retire_all();
+    settle();
+    cfg_way_mask <= 8'h30;
+    wait_cycles(2);
+    rd(A(15, 41, 1, 0), r);
+    expect_(!r.retry && (r.way == 4 || r.way == 5), "two-way mask");
+    cfg_way_mask <= 8'hFF;
+  endtask
+
+  task automatic t_pinned_retry();
+    res_t r;
+    int way[8];
+    int lines[8] = '{1, 2, 2, 2, 2, 2, 2, 2};
+    int k;
+    wait_init();
+    fill_set(0, 50, 1, lines, way);
+    rd(A(30, 50, 0, 0), r);
+    expect_(r.retry && !r.vic_valid, "all ways pinned");
+    // fill every slot from other sets
+    for (int i = 0; i < 4; i++) make_victim(i, 60 + i, 100 + 30 * i, k);
+    retire_line(A(1, 50, 0, 0));
+    settle();
+    rd(A(30, 50, 0, 0), r);
+    expect_(r.retry && !r.vic_valid, "no free slot for a victim with lines");
+    free_slot(2);
+    settle();
+    rd(A(30, 50, 0, 0), r);
+    expect_(!r.retry && r.way == way[0] && r.vic_valid && r.vic_slot == 2, "victim takes the freed slot");
+  endtask
+
+  task automatic t_wake();
+    res_t r;
+    int way[8];
+    int lines[8] = '{1, 1, 1, 1, 1, 1, 1, 1};
+    int s;
+    int k;
+    wait_init();
+    fill_set(3, 70, 1, lines, way);
+    s = push(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(30, 70, 3, 0), 1));
+    wait_accepted(s);
+    foreach (trk[i]) if (trk[i].valid && trk[i].line == A(4, 70, 3, 0)) trk_end[i] = res_log[s].acc + 2;
+    wait_seq(s);
+    r = res(s);
+    expect_(r.retry && r.wake, "retirement in flight sets wake");
+    settle();
+    rd(A(30, 70, 3, 0), r);
+    expect_(!r.retry && r.way == way[3], "retry succeeds after the wake");
+    // slot release in flight
+    make_victim(0, 80, 200, k);
+    s = push(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(200, 80, 0, 3), 1));
+    wait_accepted(s);
+    slot_end[k] = res_log[s].acc + 2;
+    wait_seq(s);
+    r = res(s);
+    expect_(r.park && r.wake, "slot release in flight sets wake");
+    // no event, no wake
+    rd(A(31, 70, 3, 0), r);
+    expect_(!r.wake, "no wake without an event");
+  endtask
+
+  task automatic t_same_set();
+    res_t r;
+    int way[8];
+    int lines[8] = '{2, 1, 2, 2, 2, 2, 2, 2};
+    int s[4];
+    int k;
+    wait_init();
+
+    // two ops to one set offered together
+    rd(A(1, 90, 2, 0), r);
+    s[0] = push(CH_SNP, mk_op(AEG_OP_SNP_SHARED, A(1, 90, 2, 0), 3, 0));
+    s[1] = push(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(1, 90, 2, 1), 4));
+    s[2] = push(CH_MRG, mk_op(AEG_OP_MERGE, A(1, 90, 2, 0), 5, 0, OTHERS, 4'b0001, 0));
+    for (int i = 0; i < 3; i++) wait_seq(s[i]);
+    expect_(n_same_set_block > 0, "same-set wait seen");
+    retire_all();
+    settle();
+
+    // a miss two ops behind a hit in the same set sees the hit's pin
+    fill_set(2, 91, 1, lines, way);
+    retire_line(A(1, 91, 2, 0));
+    retire_line(A(1, 91, 2, 1));
+    settle();
+    s[0] = push(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(1, 91, 2, 5), 1));
+    s[1] = push(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(1, 92, 2, 0), 2));
+    s[2] = push(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(30, 91, 2, 0), 3));
+    for (int i = 0; i < 3; i++) wait_seq(s[i]);
+    expect_(res(s[1]).acc == res(s[0]).acc + 1 && res(s[2]).acc == res(s[1]).acc + 1, "hit, other set, miss back to back");
+    expect_(res(s[0]).hit && res(s[0]).way == way[0], "hit");
+    expect_(res(s[2]).retry && !res(s[2]).vic_valid, "miss behind the hit finds every way pinned");
+    retire_all();
+    settle();
+
+    // a snoop directly behind a miss that evicts the snooped region
+    fill_set(3, 93, 1, lines, way);
+    retire_line(A(2, 93, 3, 0));
+    settle();
+    s[0] = push(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(40, 93, 3, 0), 1));
+    s[1] = push(CH_SNP, mk_op(AEG_OP_SNP_SHARED, A(2, 93, 3, 0), 6, 0), s[0]);
+    wait_seq(s[0]);
+    wait_seq(s[1]);
+    expect_(res(s[1]).acc == res(s[0]).acc + 2, "snoop two cycles behind the miss");
+    expect_(res(s[0]).vic_valid && res(s[0]).vic_region == {26'd2, 8'd93, 2'd3}, "miss evicted the region");
+    k = res(s[0]).vic_slot;
+    expect_(res(s[1]).slot_hit && res(s[1]).slot == k && res(s[1]).line_pres && res(s[1]).region_pres,
+            "snoop sees the slot");
+    retire_all();
+    settle();
+
+    // a SnpInv directly behind a miss to its line sees the new pin
+    fill_set(0, 95, 1, lines, way);
+    retire_line(A(2, 95, 0, 0));
+    settle();
+    s[0] = push(CH_REQ, mk_op(AEG_OP_RD_OWN, A(41, 95, 0, 4), 1));
+    s[1] = push(CH_SNP, mk_op(AEG_OP_SNP_INV, A(41, 95, 0, 4), 7, 3), s[0]);
+    wait_seq(s[0]);
+    wait_seq(s[1]);
+    expect_(res(s[1]).acc == res(s[0]).acc + 2, "SnpInv two cycles behind the miss");
+    expect_(res(s[1]).hit && res(s[1]).line_pres && res(s[1]).rstate == AEG_RS_UNK, "SnpInv sees the new entry");
+    snoop(A(41, 95, 0, 4), 0, 0, r);
+    expect_(r.line_pres, "line busy kept the presence bit");
+    retire_all();
+    settle();
+  endtask
+
+  task automatic t_sweep();
+    res_t r;
+    int way[8];
+    int lines[8] = '{1, 1, 1, 1, 1, 1, 1, 1};
+    int w4;
+    int w7;
+    wait_init();
+
+    // departure
+    rd(A(1, 20, 1, 0), r);
+    merge(A(1, 20, 1, 0), OTHERS, 4'b0101, 0, r);
+    rd(A(2, 20, 1, 0), r);
+    merge(A(2, 20, 1, 0), OTHERS, 4'b0100, 0, r);
+    retire_all();
+    settle();
+    do_op(CH_SWP, mk_op(AEG_OP_SWP_DEPART, A(0, 20, 1, 0), 0, 2), r);
+    expect_(!r.swp_pinned && !r.vic_valid, "departure sweep");
+    rd(A(1, 20, 1, 1), r);
+    expect_(r.rstate == AEG_RS_SHD && r.rshr == 4'b0001, "departed sharer cleared");
+    rd(A(2, 20, 1, 1), r);
+    expect_(r.rstate == AEG_RS_PRV && r.rshr == 4'b0000, "Shared with no sharer left became Private");
+    retire_all();
+    settle();
+
+    // way sweep: one region with lines, two without, one pinned
+    fill_set(1, 21, 1, lines, way);
+    for (int i = 0; i < 8; i++) begin
+      if (way[i] == 5 || way[i] == 6) evict(A(1 + i, 21, 1, 0), r);
+      if (way[i] == 4) w4 = i;
+      if (way[i] == 7) w7 = i;
+    end
+    for (int i = 0; i < 8; i++) if (way[i] != 7) retire_line(A(1 + i, 21, 1, 0));
+    settle();
+    cfg_way_mask <= 8'h0F;
+    wait_cycles(2);
+    do_op(CH_SWP, mk_op(AEG_OP_SWP_WAY, A(0, 21, 1, 0)), r);
+    expect_(r.swp_pinned && r.vic_valid && r.vic_region == {26'(1 + w4), 8'd21, 2'd1}, "way sweep");
+    retire_all();
+    settle();
+    do_op(CH_SWP, mk_op(AEG_OP_SWP_WAY, A(0, 21, 1, 0)), r);
+    expect_(!r.swp_pinned && r.vic_valid && r.vic_region == {26'(1 + w7), 8'd21, 2'd1}, "way sweep revisit");
+    cfg_way_mask <= 8'hFF;
+    wait_cycles(2);
+
+    // flush sweep
+    rd(A(1, 22, 1, 0), r);
+    rd(A(2, 22, 1, 0), r);
+    evict(A(2, 22, 1, 0), r);
+    retire_all();
+    settle();
+    do_op(CH_SWP, mk_op(AEG_OP_SWP_FLUSH, A(0, 22, 1, 0)), r);
+    expect_(!r.swp_pinned && r.vic_valid && r.vic_region == {26'd1, 8'd22, 2'd1}, "flush sweep");
+    rd(A(2, 22, 1, 0), r);
+    expect_(!r.hit, "flushed entry gone");
+  endtask
+
+  task automatic t_random(int cycles);
+    wait_init();
+    socket_id = 2'(urange(0, 3));
+    cfg_members <= 4'(rnd()) | (4'b1 << socket_id) | (4'b1 << ((socket_id + 1) % 4));
+    wait_cycles(2);
+    auto_retire = 1;
+    auto_free = 1;
+    gen_sets = 4;
+    gen_tags = 14;
+    for (int i = 0; i < gen_sets; i++) gen_set_list[i] = 10'(rnd());
+    gen_set_list[1] = {gen_set_list[0][9:2] ^ 8'h01, gen_set_list[0][1:0]};
+    gen_on = 1;
+    wait_cycles(cycles);
+    gen_on = 0;
+    auto_retire = 1;
+  endtask
+
+  task automatic run_test(string name);
+    case (name)
+      "init": t_init();
+      "hit": t_hit();
+      "miss_alloc": t_miss_alloc();
+      "snoop_sets": t_snoop_sets();
+      "snoop_private": t_snoop_private();
+      "snpinv": t_snpinv();
+      "evict": t_evict();
+      "slot_park": t_slot_park();
+      "merge": t_merge();
+      "way_mask": t_way_mask();
+      "pinned_retry": t_pinned_retry();
+      "wake": t_wake();
+      "same_set": t_same_set();
+      "sweep": t_sweep();
+      "random": begin
+        gap_pct = 25;
+        cancel_pct = 5;
+        gen_rate = '{8, 25, 55, 12, 4};
+        t_random(100000);
+      end
+      "random_busy": begin
+        busy_mode = 1;
+        cancel_pct = 3;
+        gen_rate = '{0, 0, 0, 0, 0};
+        t_random(60000);
+      end
+      "random_modes": begin
+        gap_pct = 15;
+        mode_toggle = 1;
+        cancel_pct = 5;
+        gen_rate = '{10, 30, 50, 15, 3};
+        t_random(100000);
+      end
+      "random_ways": begin
+        gap_pct = 15;
+        way_toggle = 1;
+        cancel_pct = 5;
+        gen_rate = '{10, 30, 50, 15, 0};
+        t_random(60000);
+      end
+      default: fail("test", $sformatf("unknown test %s", name));
+    endcase
+  endtask
