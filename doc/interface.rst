@@ -515,7 +515,8 @@ link, with the snoop set.
    * - Private
      - none
 
-The home serializes requests per line. When the line is free, the home reads
+The home serializes requests per line. It has 48 read trackers, 16
+writeback trackers and a 64-entry blocked-line table. When the line is free, the home reads
 memory and sends SnpShared (for RdShared) or SnpInv (for RdOwn) to every socket
 of the snoop set, including its own socket when named, and collects every
 response. At most one response carries dirty data. Dirty data replaces the
@@ -553,8 +554,8 @@ Writebacks and clean evictions
 WbDirty is accepted into a tracker that keeps the line. The tracker clears the
 line's presence bit through the filter and sends WbReq to the home. The home
 answers WbGo when the line is its turn, and the tracker sends WbData and
-retires. The home writes the data to memory and releases the line after the
-acknowledge. The first snoop that finds the line in a writeback tracker before
+retires. The home writes the data to memory and releases the line and the writeback
+tracker after the acknowledge, or at the arrival of a cancelled WbData. The first snoop that finds the line in a writeback tracker before
 WbGo takes the data from it (the snoop response is SnpData, M) and the tracker
 is marked given. Later snoops find no data there, and the WbData is sent with
 the cancelled flag, so the home writes nothing. EvictClean clears the presence
@@ -639,8 +640,18 @@ Filter rules, applied in pipeline order:
    can change the entry.
 5. An entry with no presence bits stays valid until it is replaced.
 
+A probe merge gives Shared when the sharer vector ends non-empty and Private
+when it ends empty, from any valid state. It does nothing when the entry has
+been replaced since the lookup. An entry in a way outside the active way mask
+still hits until a sweep has removed it.
+
+The region-present bit and the line answer of a snoop report the entry as the
+snoop found it, before a SnpInv clears the line. The state and sharers before
+a read (on the result bus) are Invalid and none on a miss.
+
 A victim is chosen among the active ways that are not pinned: an Invalid way
-first, then the way with the fewest presence bits, with a rotating tie-break.
+first, then the way with the fewest presence bits (an exact count), with a
+rotating tie-break.
 An entry is pinned while a read tracker that looked it up is outstanding. A
 victim with presence bits moves to a free back-invalidation slot in the same
 cycle as the new entry is written. A victim with none is dropped. When no
@@ -658,6 +669,15 @@ a writeback tracker has been reserved for that line. A dirty response moves
 the line into the reserved tracker in the cycle it is accepted, and the line
 then follows the writeback flow. A slot frees when every line is answered.
 Snoops to a slot's region are answered from the slot's presence bits.
+
+Sweeps walk every set, one op per set at the lowest priority. A way sweep
+removes the entries of the ways outside the active mask and a flush sweep
+removes every entry. One pass evicts at most one entry with presence bits
+(into a free slot) and drops any number without, and the set is visited again
+while work remains (a pinned entry, another victim, or no free slot). A
+departure sweep clears the departed socket's sharer bit in every entry of the
+set, pinned or not, and turns a Shared entry whose vector empties into
+Private.
 
 Where requests meet
 -------------------
@@ -873,7 +893,12 @@ Result bus
 ~~~~~~~~~~
 
 ``rfa_res_*`` is registered and valid for one cycle per op, except for
-initialization ops. Every unit watches it.
+initialization ops. Every unit watches it. The flags of the bus (hit, retry,
+park, wake, the presence answers, slot hit, victim valid and sweep pinned)
+are low in cycles without a result. ``aeg_rqt`` and ``aeg_biv`` record an op
+at the end of its result cycle, so ``aeg_rfa`` adds the op on the result bus
+to its own P2 answers (pins, line and region busy, slot hit) to close the
+cycle between.
 
 .. list-table:: Result bus
    :header-rows: 1
@@ -1018,7 +1043,8 @@ hierarchical references. They are part of this specification.
        tracker and snoop set (socket mask)
    * - ``aeg_rfa.g_bank[b].u_ram``
      - The ``aeg_ram_sp_256x768`` wrapper of bank b. Row r holds set r,
-       way w in bits [95w+94:95w] in the entry packing above. Its macro
+       way w in bits [95w+94:95w] in the entry packing above, and macro
+       ``g_macro[m].u_macro`` holds row bits [256m+255:256m]. Its macro
        models hold the contents once the bank's write buffer has drained,
        which it does within a few idle cycles.
    * - ``aeg_biv.slot_valid_q``, ``slot_region_q``, ``slot_pres_q``
