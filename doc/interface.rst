@@ -600,6 +600,13 @@ and an absent bit clears it unless a snoop from that socket was observed by
 the tracker during its lifetime. Unknown becomes Shared, or Private when the
 sharer vector ends empty.
 
+A snoop of the region whose result arrives after the merge op has been built
+and before the merge's own result can have its sharer bit cleared by that
+merge. The requester therefore collects such snoopers while its merge is in
+flight and, at the merge result, issues a second merge that sets them
+present. Until that second merge has its result, every read of the region
+adds those sockets to its snoop set.
+
 Filter entries
 --------------
 
