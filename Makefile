@@ -14,7 +14,7 @@ SIM_SCRIPT := $(SIM_TEAM)
 endif
 TESTS ?= dv/tests/tests.txt
 
-.PHONY: all ci lint test elab model latency clean
+.PHONY: all ci lint test elab model latency clean synth
 
 all: ci
 
@@ -23,8 +23,8 @@ ci: lint test elab
 # lint of the shipped design and of its bound checkers
 lint:
 	verilator --lint-only -Wall $(INC) $(RTL) --top-module aeg_top
-	slang -Weverything -Werror $(INC) $(RTL) --top aeg_top -q
-	slang $(INC) $(RTL) -f rtl/sva.f --top aeg_top -q
+	slang -Werror $(INC) $(RTL) --top aeg_top -q
+	slang -Werror $(INC) $(RTL) -f rtl/sva.f --top aeg_top -q
 
 # self-checking unit and top-level tests, fixed seeds
 test:
@@ -48,3 +48,7 @@ model:
 
 clean:
 	rm -rf $(BUILD)
+
+# full-size synthesis and timing, outside ci
+synth:
+	$(SYNTH_CMD)

@@ -1,0 +1,31 @@
+# the asap7 libraries count time in ps
+set clock_period 1667
+
+# the bridge, its links and the llc port share this clock
+create_clock -name clk -period $clock_period [get_ports clk]
+
+# port budgets
+# every partner launches from and captures into a register with at most a
+# few gates beside it, so 400 ps is left outside and 1267 ps inside. the
+# 50 ps minimum is the partner's shortest clock to output less clock skew,
+# which holds the input and output registers at the fast corner.
+set port_delay_max 400
+set port_delay_min 50
+
+set data_inputs [all_inputs -no_clocks]
+set_input_delay -clock clk -max $port_delay_max $data_inputs
+set_input_delay -clock clk -min $port_delay_min $data_inputs
+set_output_delay -clock clk -max $port_delay_max [all_outputs]
+set_output_delay -clock clk -min $port_delay_min [all_outputs]
+
+# asynchronous reset
+# rst_n drives only the clear pins of the two-stage reset synchronizer. it
+# is asserted at any time and released through the synchronizer, so the
+# port has no timing relation to clk and its paths are false. the release
+# from the synchronizer to every register stays timed.
+set_false_path -from [get_ports rst_n]
+
+# straps
+# socket_id and socket_present are tied at the board and never change while
+# the clock runs, so no path starts at them.
+set_false_path -from [get_ports {socket_id[*] socket_present[*]}]
