@@ -255,6 +255,8 @@ These rules bind the LLC, and the testbench's LLC model keeps them.
   for a line until its eviction of that line has been accepted.
 * A line is installed when its fill is accepted. The LLC accepts every fill.
 * The LLC answers every snoop without waiting for any of its own requests.
+* The bridge never reuses a snoop tag while a snoop with that tag is
+  outstanding.
 * Responses for one line return in the order in which the bridge sent the
   snoops and BackInvs for that line.
 * A dirty line in the LLC's victim buffer whose WbDirty has not been presented
@@ -1046,8 +1048,13 @@ hierarchical references. They are part of this specification.
        at the home (its serialization point), before its snoops are sent
    * - ``aeg_hom.hom_ser_addr``, ``hom_ser_opc``, ``hom_ser_rsoc``,
        ``hom_ser_rid``, ``hom_ser_sset``
-     - That request's line address, opcode, requester socket, requester
-       tracker and snoop set (socket mask)
+     - That request's line address, message opcode (4 bits, RdShared or
+       RdOwn), requester socket, requester tracker and snoop set (socket
+       mask)
+   * - ``aeg_hom`` channel ``hom_rsp``, ``aeg_rqt`` channels ``rqt_req``
+       and ``rqt_rsp``
+     - The message channels of the unit interfaces, watched for CompData,
+       CompAck and the replay flag
    * - ``aeg_rfa.g_bank[b].u_ram``
      - The ``aeg_ram_sp_256x768`` wrapper of bank b. Row r holds set r,
        way w in bits [95w+94:95w] in the entry packing above, and macro
@@ -1055,4 +1062,5 @@ hierarchical references. They are part of this specification.
        models hold the contents once the bank's write buffer has drained,
        which it does within a few idle cycles.
    * - ``aeg_biv.slot_valid_q``, ``slot_region_q``, ``slot_pres_q``
-     - Per slot: busy, region number (PA[47:12]) and presence bits
+     - Per slot: busy (bit s of a 4-bit vector), region number (PA[47:12])
+       and presence bits (arrays indexed by slot)
