@@ -1,0 +1,100 @@
+module aeg_tb_link #(
+    parameter int SRC = 0,
+    parameter int DST = 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic active,
+
+    input logic tx_valid,
+    output logic tx_ready,
+    input logic [255:0] tx_flit,
+
+    output logic rx_valid,
+    input logic rx_ready,
+    output logic [255:0] rx_flit
+);
+
+  import aeg_ref_pkg::*;
+
+  typedef struct {
+    logic [255:0] flit;
+    longint due;
+  } entry_t;
+
+  entry_t queue[$];
+  longint last_due;
+  int stall_left;
+  int data_flits;
+  int queued;
+
+  // count snoop messages and check header fields
+  function automatic void observe(logic [255:0] flit);
+    if (data_flits != 0) begin
+      data_flits--;
+      return;
+    end
+    if (flit[1:0] == 2'd2) return;
+    if (flit[1:0] != 2'd1) begin
+      error($sformatf("link %0d->%0d flit of reserved type %0d", SRC, DST, flit[1:0]));
+      return;
+    end
+    for (int k = 0; k < 3; k++) begin
+      logic [79:0] slot;
+      slot = flit[2+80*k+:80];
+      if (!slot[0]) continue;
+      case (slot[4:1])
+        4'd3, 4'd4: snoop_msgs++;
+        4'd9, 4'd10, 4'd11: data_flits += 2;
+        4'd0, 4'd1, 4'd2, 4'd5, 4'd6, 4'd7: ;
+        default: error($sformatf("link %0d->%0d message with reserved opcode %0d", SRC, DST, slot[4:1]));
+      endcase
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_ready <= 1'b0;
+      rx_valid <= 1'b0;
+      rx_flit <= '0;
+      queue.delete();
+      last_due = 0;
+      stall_left = 0;
+      data_flits = 0;
+    end else if (active) begin
+      if (tx_valid && tx_ready) begin
+        entry_t entry;
+        entry.flit = tx_flit;
+        entry.due = cycle + longint'(rnd_range(lnk_lat_min, lnk_lat_max));
+        // latency varies, order never does
+        if (entry.due < last_due) entry.due = last_due;
+        last_due = entry.due;
+        queue.push_back(entry);
+        observe(tx_flit);
+      end
+
+      if (!rx_valid || rx_ready) begin
+        if (queue.size() != 0 && queue[0].due <= cycle) begin
+          rx_valid <= 1'b1;
+          rx_flit <= queue[0].flit;
+          void'(queue.pop_front());
+        end else begin
+          rx_valid <= 1'b0;
+        end
+      end
+
+      // credit stalls of the physical link
+      if (stall_left > 0) begin
+        stall_left--;
+        tx_ready <= 1'b0;
+      end else if (chance(lnk_stall_pct)) begin
+        stall_left = rnd_range(1, lnk_stall_max);
+        tx_ready <= 1'b0;
+      end else begin
+        tx_ready <= 1'b1;
+      end
+    end
+    queued = queue.size();
+  end
+
+endmodule

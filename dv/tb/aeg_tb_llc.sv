@@ -1,0 +1,311 @@
+module aeg_tb_llc #(
+    parameter int SOCK = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    output logic llc_req_valid,
+    input logic llc_req_ready,
+    output logic llc_req_opc,
+    output logic [41:0] llc_req_addr,
+
+    output logic llc_wb_valid,
+    input logic llc_wb_ready,
+    output logic llc_wb_opc,
+    output logic [41:0] llc_wb_addr,
+    output logic [511:0] llc_wb_data,
+
+    input logic llc_rsp_valid,
+    output logic llc_rsp_ready,
+    input logic [41:0] llc_rsp_addr,
+    input logic [1:0] llc_rsp_state,
+    input logic [511:0] llc_rsp_data,
+
+    input logic llc_snp_valid,
+    output logic llc_snp_ready,
+    input logic [1:0] llc_snp_opc,
+    input logic [41:0] llc_snp_addr,
+    input logic [8:0] llc_snp_tag,
+
+    output logic llc_snp_rsp_valid,
+    input logic llc_snp_rsp_ready,
+    output logic [8:0] llc_snp_rsp_tag,
+    output logic [1:0] llc_snp_rsp_state,
+    output logic [511:0] llc_snp_rsp_data
+);
+
+  import aeg_ref_pkg::*;
+
+  localparam bit [1:0] SNP_SHARED = 2'd0;
+  localparam bit [1:0] BACK_INV = 2'd2;
+
+  typedef struct {
+    logic [8:0] tag;
+    line_t addr;
+    logic [1:0] opc;
+    longint due;
+  } snoop_t;
+
+  bit read_out[line_t];
+  bit read_own[line_t];
+  line_t victims[$];
+  bit in_victim[line_t];
+  snoop_t snoops[$];
+  bit tag_busy[512];
+
+  int reads_outstanding;
+  int victims_pending;
+  int snoops_pending;
+
+  function automatic int resident();
+    return held[SOCK].num() - victims.size();
+  endfunction
+
+  function automatic bit pick_resident(output line_t addr, input bit writable);
+    line_t lines[$];
+    foreach (held[SOCK][a]) begin
+      if (in_victim.exists(a)) continue;
+      if (writable && held[SOCK][a] != ST_E && held[SOCK][a] != ST_M) continue;
+      lines.push_back(a);
+    end
+    if (lines.size() == 0) return 0;
+    addr = lines[rnd() % lines.size()];
+    return 1;
+  endfunction
+
+  function automatic void make_victim(line_t addr);
+    victims.push_back(addr);
+    in_victim[addr] = 1;
+  endfunction
+
+  function automatic void drop_victim(line_t addr);
+    foreach (victims[i]) begin
+      if (victims[i] == addr) begin
+        victims.delete(i);
+        break;
+      end
+    end
+    in_victim.delete(addr);
+  endfunction
+
+  function automatic bit can_read(line_t addr);
+    return !held[SOCK].exists(addr) && !read_out.exists(addr) && !in_victim.exists(addr);
+  endfunction
+
+  function automatic void present_read(line_t addr, bit own);
+    llc_req_valid <= 1'b1;
+    llc_req_opc <= own;
+    llc_req_addr <= addr;
+    read_out[addr] = 1;
+    read_own[addr] = own;
+  endfunction
+
+  function automatic line_t pool_line();
+    if (pool_conflict.size() != 0 && chance(conflict_pct))
+      return pool_conflict[rnd() % pool_conflict.size()];
+    if (pool_own[SOCK].size() != 0 && (pool_all.size() == 0 || chance(own_pool_pct)))
+      return pool_own[SOCK][rnd() % pool_own[SOCK].size()];
+    return pool_all[rnd() % pool_all.size()];
+  endfunction
+
+  // directed commands, in order
+  function automatic void run_command(bit req_free);
+    cmd_t cmd;
+    line_t addr;
+    if (cmd_q[SOCK].size() == 0) return;
+    cmd = cmd_q[SOCK][0];
+    addr = cmd.addr;
+    case (cmd.kind)
+      CMD_RD_SHARED, CMD_RD_OWN: begin
+        if (held[SOCK].exists(addr) && !in_victim.exists(addr)) begin
+          error($sformatf("test reads s%0d line=%h that it holds", SOCK, addr));
+          void'(cmd_q[SOCK].pop_front());
+          return;
+        end
+        if (!req_free || !can_read(addr)) return;
+        present_read(addr, cmd.kind == CMD_RD_OWN);
+      end
+      CMD_STORE: begin
+        if (in_victim.exists(addr) || (state_of(SOCK, addr) != ST_E && state_of(SOCK, addr) != ST_M))
+          error($sformatf("test stores s%0d line=%h not held writable", SOCK, addr));
+        else store(SOCK, addr, store_value(SOCK, addr));
+      end
+      CMD_EVICT: begin
+        if (in_victim.exists(addr) || !held[SOCK].exists(addr))
+          error($sformatf("test evicts s%0d line=%h not held", SOCK, addr));
+        else make_victim(addr);
+      end
+      default: ;
+    endcase
+    void'(cmd_q[SOCK].pop_front());
+  endfunction
+
+  // random traffic
+  function automatic void run_random(bit req_free);
+    line_t addr;
+    if (!random_on[SOCK]) return;
+    if (chance(store_pct) && pick_resident(addr, 1)) store(SOCK, addr, store_value(SOCK, addr));
+    if (victims.size() < llc_victims && chance(evict_pct) && pick_resident(addr, 0))
+      make_victim(addr);
+    if (!req_free || random_left[SOCK] <= 0 || !chance(req_pct)) return;
+    if (resident() + read_out.num() >= llc_capacity) begin
+      if (victims.size() < llc_victims && pick_resident(addr, 0)) make_victim(addr);
+      return;
+    end
+    addr = pool_line();
+    if (!can_read(addr)) return;
+    present_read(addr, chance(rd_own_pct));
+    random_left[SOCK]--;
+  endfunction
+
+  // answer the oldest snoop of a line once its delay has passed
+  function automatic void answer_snoop(bit wb_blocked, line_t wb_line);
+    int eligible[$];
+    bit seen[line_t];
+    snoop_t snoop;
+    int pick;
+    bit [1:0] found;
+    bit [1:0] next;
+    data_t data;
+    foreach (snoops[i]) begin
+      if (seen.exists(snoops[i].addr)) continue;
+      seen[snoops[i].addr] = 1;
+      if (snoops[i].due > cycle) continue;
+      if (wb_blocked && snoops[i].addr == wb_line) begin
+        cov_snoop_held++;
+        continue;
+      end
+      eligible.push_back(i);
+    end
+    if (eligible.size() == 0) return;
+    pick = eligible[rnd() % eligible.size()];
+    snoop = snoops[pick];
+    snoops.delete(pick);
+    tag_busy[snoop.tag] = 0;
+    found = state_of(SOCK, snoop.addr);
+    data = rnd_data();
+    next = ST_I;
+    if (found == ST_M) data = held_data[SOCK][snoop.addr];
+    if (in_victim.exists(snoop.addr)) begin
+      if (found == ST_M) victims_given++;
+      drop_victim(snoop.addr);
+    end else if (snoop.opc == SNP_SHARED && found != ST_I && chance(snp_keep_pct)) begin
+      next = ST_S;
+    end
+    if (found != ST_I) snooped(SOCK, snoop.addr, next);
+    else snoops_llc++;
+    llc_snp_rsp_valid <= 1'b1;
+    llc_snp_rsp_tag <= snoop.tag;
+    llc_snp_rsp_state <= found;
+    llc_snp_rsp_data <= data;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      llc_req_valid <= 1'b0;
+      llc_req_opc <= 1'b0;
+      llc_req_addr <= '0;
+      llc_wb_valid <= 1'b0;
+      llc_wb_opc <= 1'b0;
+      llc_wb_addr <= '0;
+      llc_wb_data <= '0;
+      llc_rsp_ready <= 1'b0;
+      llc_snp_ready <= 1'b0;
+      llc_snp_rsp_valid <= 1'b0;
+      llc_snp_rsp_tag <= '0;
+      llc_snp_rsp_state <= '0;
+      llc_snp_rsp_data <= '0;
+      read_out.delete();
+      read_own.delete();
+      victims.delete();
+      in_victim.delete();
+      snoops.delete();
+      foreach (tag_busy[i]) tag_busy[i] = 0;
+    end else begin
+      bit req_free;
+      bit wb_free;
+      bit rsp_free;
+      bit wb_blocked;
+
+      // handshakes
+      req_free = !llc_req_valid || llc_req_ready;
+      if (llc_req_valid && llc_req_ready) begin
+        if (trace) $display("%0d s%0d llc_req own=%0d line=%h", cycle, SOCK, llc_req_opc, llc_req_addr);
+        llc_req_valid <= 1'b0;
+        reads_issued++;
+      end
+
+      wb_free = !llc_wb_valid || llc_wb_ready;
+      if (llc_wb_valid && llc_wb_ready) begin
+        if (trace) $display("%0d s%0d llc_wb dirty=%0d line=%h", cycle, SOCK, llc_wb_opc, llc_wb_addr);
+        llc_wb_valid <= 1'b0;
+        evicted(SOCK, llc_wb_addr, llc_wb_opc);
+        drop_victim(llc_wb_addr);
+      end
+
+      if (llc_rsp_valid && llc_rsp_ready) begin
+        if (trace) $display("%0d s%0d llc_rsp state=%0d line=%h", cycle, SOCK, llc_rsp_state, llc_rsp_addr);
+        if (!read_out.exists(llc_rsp_addr)) begin
+          error($sformatf("fill s%0d line=%h with no read outstanding", SOCK, llc_rsp_addr));
+        end else begin
+          fill(SOCK, llc_rsp_addr, llc_rsp_state, llc_rsp_data, read_own[llc_rsp_addr]);
+          read_out.delete(llc_rsp_addr);
+          read_own.delete(llc_rsp_addr);
+        end
+      end
+
+      if (llc_snp_valid && llc_snp_ready) begin
+        snoop_t snoop;
+        if (trace)
+          $display("%0d s%0d llc_snp opc=%0d tag=%h line=%h", cycle, SOCK, llc_snp_opc, llc_snp_tag,
+                   llc_snp_addr);
+        if (llc_snp_opc == 2'd3) error($sformatf("s%0d llc snoop with reserved opcode 3", SOCK));
+        if (tag_busy[llc_snp_tag])
+          error($sformatf("s%0d llc snoop tag %h reused while outstanding", SOCK, llc_snp_tag));
+        if (llc_rsp_valid && !llc_rsp_ready && llc_rsp_addr == llc_snp_addr)
+          error($sformatf("s%0d snoop to line=%h while its fill is delivered", SOCK, llc_snp_addr));
+        if (llc_snp_opc == BACK_INV) backinv++;
+        tag_busy[llc_snp_tag] = 1;
+        snoop.tag = llc_snp_tag;
+        snoop.addr = llc_snp_addr;
+        snoop.opc = llc_snp_opc;
+        snoop.due = cycle + longint'(rnd_range(0, snp_delay_max));
+        snoops.push_back(snoop);
+      end
+
+      rsp_free = !llc_snp_rsp_valid || llc_snp_rsp_ready;
+      if (llc_snp_rsp_valid && llc_snp_rsp_ready) begin
+        if (trace)
+          $display("%0d s%0d llc_snp_rsp tag=%h state=%0d", cycle, SOCK, llc_snp_rsp_tag, llc_snp_rsp_state);
+        llc_snp_rsp_valid <= 1'b0;
+      end
+
+      // a presented eviction holds back snoop answers for its line
+      wb_blocked = llc_wb_valid && !llc_wb_ready;
+
+      // channel readiness
+      llc_rsp_ready <= chance(rsp_ready_pct);
+      llc_snp_ready <= chance(snp_ready_pct);
+
+      if (rsp_free) answer_snoop(wb_blocked, llc_wb_addr);
+
+      run_command(req_free);
+      run_random(req_free && !(cmd_q[SOCK].size() != 0));
+
+      if (wb_free && victims.size() != 0 && chance(wb_present_pct)) begin
+        line_t addr;
+        bit dirty;
+        addr = victims[rnd() % victims.size()];
+        dirty = state_of(SOCK, addr) == ST_M;
+        llc_wb_valid <= 1'b1;
+        llc_wb_opc <= dirty;
+        llc_wb_addr <= addr;
+        llc_wb_data <= dirty ? held_data[SOCK][addr] : rnd_data();
+      end
+    end
+    reads_outstanding = read_out.num();
+    victims_pending = victims.size();
+    snoops_pending = snoops.size();
+  end
+
+endmodule

@@ -1,0 +1,9 @@
+dv/tb/aeg_ref_pkg.sv
+dv/tb/aeg_tb_llc.sv
+dv/tb/aeg_tb_mem.sv
+dv/tb/aeg_tb_link.sv
+dv/tb/aeg_tb_port_chk.sv
+dv/tb/aeg_tb_hom_chk.sv
+dv/tb/aeg_tb_rqt_chk.sv
+dv/tb/aeg_tb_bind.sv
+dv/tb/tb_top.sv
