@@ -5,32 +5,47 @@ set -uo pipefail
 sim=$1 list=$2 filter=${3:-}
 root=$(cd "$(dirname "$0")/.." && pwd)
 logs=${BUILD:-$root/build}/logs
+jobs=${JOBS:-$(( $(nproc) > 2 ? $(nproc) / 2 : 1 ))}
 mkdir -p "$logs"
 
-pass=0 fail=0 xfail=0 xpass=0
-failed=()
-while read -r bench test seed mark reason; do
-  case "$bench" in ''|'#'*) continue ;; esac
-  [ -n "$filter" ] && [[ "$bench/$test" != *$filter* ]] && continue
-  log="$logs/$bench.$test.$seed.log"
-  start=$SECONDS
+run_one() {
+  local n=$1 bench=$2 test=$3 seed=$4 mark=$5 reason=$6
+  local log="$logs/$bench.$test.$seed.log" start=$SECONDS rc verdict ok=0
   timeout "${TEST_TIMEOUT:-600}" "$sim" "$bench" "$test" "$seed" > "$log" 2>&1
   rc=$?
   verdict=$(grep -E "^(PASS|FAIL) " "$log" | tail -1)
-  ok=0
   [ $rc -eq 0 ] && [[ "$verdict" == PASS* ]] && ok=1
-  took=$((SECONDS - start))
+  printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$n" "$bench/$test" "$seed" "$ok" "$rc" \
+    "$((SECONDS - start))" "$mark" "$reason" "$verdict" > "$logs/.result.$n"
+}
+export -f run_one
+export sim logs
+
+rm -f "$logs"/.result.*
+n=0
+while read -r bench test seed mark reason; do
+  case "$bench" in ''|'#'*) continue ;; esac
+  [ -n "$filter" ] && [[ "$bench/$test" != *$filter* ]] && continue
+  n=$((n + 1))
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$n" "$bench" "$test" "$seed" "${mark:--}" "${reason:--}"
+done < "$list" | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _
+
+pass=0 fail=0 xfail=0 xpass=0
+failed=()
+for r in $(ls "$logs"/.result.* 2> /dev/null | sort -t. -k3 -n); do
+  IFS=$'\t' read -r _ name seed ok rc took mark reason verdict < "$r"
+  log="$logs/${name/\//.}.$seed.log"
   if [ "$mark" = xfail ]; then
-    if [ $ok -eq 1 ]; then xpass=$((xpass + 1)); echo "XPASS $bench/$test seed=$seed (${took}s)"
-    else xfail=$((xfail + 1)); echo "XFAIL $bench/$test seed=$seed (${took}s): $reason"; fi
-  elif [ $ok -eq 1 ]; then
-    pass=$((pass + 1)); echo "ok    $bench/$test seed=$seed (${took}s) ${verdict#PASS }"
+    if [ "$ok" = 1 ]; then xpass=$((xpass + 1)); echo "XPASS $name seed=$seed (${took}s)"
+    else xfail=$((xfail + 1)); echo "XFAIL $name seed=$seed (${took}s): $reason"; fi
+  elif [ "$ok" = 1 ]; then
+    pass=$((pass + 1)); echo "ok    $name seed=$seed (${took}s) ${verdict#PASS }"
   else
-    fail=$((fail + 1)); failed+=("$bench/$test/$seed")
-    echo "FAIL  $bench/$test seed=$seed rc=$rc (${took}s) log=$log"
-    grep -E "^(FAIL|%Error|Error|ERROR)|Assertion|\\\$fatal" "$log" | head -5
+    fail=$((fail + 1)); failed+=("$name/$seed")
+    echo "FAIL  $name seed=$seed rc=$rc (${took}s) log=$log"
+    grep -E "^(FAIL|%Error|Error|ERROR)|Assertion" "$log" | head -5
   fi
-done < "$list"
+done
 
 echo "known failures: $xfail, unexpected passes: $xpass"
 [ ${#failed[@]} -gt 0 ] && echo "failed: ${failed[*]}"
