@@ -1,0 +1,77 @@
+module aeg_cfg_sva (
+    input wire clk,
+    input wire rst_n,
+    input wire psel,
+    input wire penable,
+    input wire pready,
+    input wire pslverr,
+    input wire irq,
+    input wire [3:0] err_status_q,
+    input wire [3:0] irq_en_q,
+    input wire [7:0] cfg_way_mask,
+    input wire [5:0] cfg_home_shift,
+    input wire cfg_epoch,
+    input wire cfg_req_enable,
+    input wire leave_q,
+    input wire apply_fire,
+    input wire [1:0] rqt_epoch_active,
+    input wire cfg_swp_way_start,
+    input wire cfg_swp_depart_start,
+    input wire cfg_swp_flush_start
+);
+
+  localparam [5:0] SHIFT_MIN = 6'd12;
+  localparam [5:0] SHIFT_MAX = 6'd46;
+
+  // checks start once reset has been asserted, because the state before the first reset is
+  // arbitrary and the synchronized reset can read high then
+  logic armed;
+
+  initial armed = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed <= 1'b1;
+    end
+  end
+
+  wire off = !rst_n || !armed;
+
+  wire any_start = cfg_swp_way_start || cfg_swp_depart_start || cfg_swp_flush_start;
+
+  // apb
+  a_no_wait :
+  assert property (@(posedge clk) disable iff (off) pready);
+  a_err_in_access :
+  assert property (@(posedge clk) disable iff (off) pslverr |-> psel && penable);
+
+  // interrupt and legal values
+  a_irq :
+  assert property (@(posedge clk) disable iff (off) irq == ((err_status_q & irq_en_q) != 4'd0));
+  a_way_mask :
+  assert property (@(posedge clk) disable iff (off) cfg_way_mask != 8'd0);
+  a_shift :
+  assert property (@(posedge clk) disable iff (off)
+      cfg_home_shift >= SHIFT_MIN && cfg_home_shift <= SHIFT_MAX);
+
+  // epoch switch only after the previous epoch drained
+  a_flip_drained :
+  assert property (@(posedge clk) disable iff (off) apply_fire |-> !rqt_epoch_active[!cfg_epoch]);
+  a_flip_cause :
+  assert property (@(posedge clk) disable iff (off) !apply_fire |=> $stable(cfg_epoch));
+
+  // reads refused while leaving
+  a_leave :
+  assert property (@(posedge clk) disable iff (off) leave_q |-> !cfg_req_enable);
+
+  // one sweep start at a time, spaced apart
+  a_one_start :
+  assert property (@(posedge clk) disable iff (off) $onehot0(
+      {cfg_swp_way_start, cfg_swp_depart_start, cfg_swp_flush_start}
+  ));
+  a_start_spacing :
+  assert property (@(posedge clk) disable iff (off) any_start |=> !any_start [* 2]);
+
+endmodule
+
+bind aeg_cfg aeg_cfg_sva u_sva (.*);

@@ -1,0 +1,130 @@
+module aeg_lnk_sva (
+    input wire clk,
+    input wire rst_n,
+    input wire rfa_init_done,
+    input wire [2:0] lnk_tx_valid,
+    input wire [2:0] lnk_tx_ready,
+    input wire [767:0] lnk_tx_flit,
+    input wire [2:0] lnk_rx_ready,
+    input wire lnk_rqt_valid,
+    input wire rqt_in_ready,
+    input wire [79:0] lnk_rqt_msg,
+    input wire [1:0] lnk_rqt_src,
+    input wire [511:0] lnk_rqt_data,
+    input wire [3:0] lnk_hom_rd_valid,
+    input wire [3:0] hom_rd_ready,
+    input wire [319:0] lnk_hom_rd_msg,
+    input wire [3:0] lnk_hom_wb_valid,
+    input wire [3:0] hom_wb_ready,
+    input wire [319:0] lnk_hom_wb_msg,
+    input wire lnk_hom_valid,
+    input wire hom_in_ready,
+    input wire [79:0] lnk_hom_msg,
+    input wire [1:0] lnk_hom_src,
+    input wire [511:0] lnk_hom_data,
+    input wire [3:0] lnk_snp_valid,
+    input wire [3:0] snp_in_ready,
+    input wire [319:0] lnk_snp_msg,
+    input wire lnk_err_valid,
+    input wire [3:0] lnk_err_code,
+    input wire [2:0] lnk_port_up
+);
+
+  localparam PORTS = 3;
+  localparam SOCKETS = 4;
+  localparam MSG_W = 80;
+  localparam FLIT_W = 256;
+  localparam ERR_CODES = 4;
+
+  // checks start once reset has been asserted, because the state before the first reset is
+  // arbitrary and the synchronized reset can read high then
+  logic armed;
+
+  initial armed = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed <= 1'b1;
+    end
+  end
+
+  wire off = !rst_n || !armed;
+
+  // nothing moves before the filter walk ends
+  a_rx_ready_init :
+  assert property (@(posedge clk) disable iff (off) !rfa_init_done |-> lnk_rx_ready == 3'b000);
+  a_tx_idle_init :
+  assert property (@(posedge clk) disable iff (off) !rfa_init_done |-> lnk_tx_valid == 3'b000);
+  a_up_init :
+  assert property (@(posedge clk) disable iff (off) !rfa_init_done |-> lnk_port_up == 3'b000);
+
+  // error reports
+  a_err_code :
+  assert property (@(posedge clk) disable iff (off) lnk_err_valid |-> lnk_err_code < ERR_CODES);
+
+  // merged response channels hold until taken
+  a_hom_hold :
+  assert property (@(posedge clk) disable iff (off) lnk_hom_valid && !hom_in_ready |=>
+      lnk_hom_valid && $stable(
+      lnk_hom_msg
+  ) && $stable(
+      lnk_hom_src
+  ) && $stable(
+      lnk_hom_data
+  ));
+  a_rqt_hold :
+  assert property (@(posedge clk) disable iff (off) lnk_rqt_valid && !rqt_in_ready |=>
+      lnk_rqt_valid && $stable(
+      lnk_rqt_msg
+  ) && $stable(
+      lnk_rqt_src
+  ) && $stable(
+      lnk_rqt_data
+  ));
+  a_hom_vld :
+  assert property (@(posedge clk) disable iff (off) lnk_hom_valid |-> lnk_hom_msg[0]);
+  a_rqt_vld :
+  assert property (@(posedge clk) disable iff (off) lnk_rqt_valid |-> lnk_rqt_msg[0]);
+
+  genvar p;
+  generate
+    for (p = 0; p < PORTS; p = p + 1) begin : g_port
+      a_tx_hold :
+      assert property (@(posedge clk) disable iff (off)
+          lnk_tx_valid[p] && !lnk_tx_ready[p] |=>
+          lnk_tx_valid[p] && $stable(
+          lnk_tx_flit[p*FLIT_W+:FLIT_W]
+      ));
+      a_up_stays :
+      assert property (@(posedge clk) disable iff (off) lnk_port_up[p] |=> lnk_port_up[p]);
+    end
+  endgenerate
+
+  // queue heads by socket hold until taken
+  genvar s;
+  generate
+    for (s = 0; s < SOCKETS; s = s + 1) begin : g_socket
+      a_rd_hold :
+      assert property (@(posedge clk) disable iff (off)
+          lnk_hom_rd_valid[s] && !hom_rd_ready[s] |=>
+          lnk_hom_rd_valid[s] && $stable(
+          lnk_hom_rd_msg[s*MSG_W+:MSG_W]
+      ));
+      a_wb_hold :
+      assert property (@(posedge clk) disable iff (off)
+          lnk_hom_wb_valid[s] && !hom_wb_ready[s] |=>
+          lnk_hom_wb_valid[s] && $stable(
+          lnk_hom_wb_msg[s*MSG_W+:MSG_W]
+      ));
+      a_snp_hold :
+      assert property (@(posedge clk) disable iff (off)
+          lnk_snp_valid[s] && !snp_in_ready[s] |=>
+          lnk_snp_valid[s] && $stable(
+          lnk_snp_msg[s*MSG_W+:MSG_W]
+      ));
+    end
+  endgenerate
+
+endmodule
+
+bind aeg_lnk aeg_lnk_sva u_sva (.*);

@@ -1,0 +1,450 @@
+module aeg_lnk_tx (
+    input wire clk,
+    input wire rst_n,
+    input wire rfa_init_done,
+    input wire [1:0] socket_id,
+    input wire peer_member,
+
+    // requests and snoops
+    input wire rd_push,
+    input wire wb_push,
+    input wire [79:0] req_msg,
+    output wire rd_ready,
+    output wire wb_ready,
+    input wire snp_push,
+    input wire [79:0] snp_msg,
+    output wire snp_ready,
+
+    // responses and data from the requester, home and snoop responder
+    input wire [2:0] rsp_push,
+    input wire [3*80-1:0] rsp_msg,
+    output wire rsp_ready,
+    input wire [2:0] dat_push,
+    input wire [3*80-1:0] dat_msg,
+    input wire [3*512-1:0] dat_data,
+    output wire dat_ready,
+
+    // from the receive side
+    input wire init_valid,
+    input wire [4:0] init_rd,
+    input wire [4:0] init_wb,
+    input wire [4:0] init_snp,
+    input wire ret_valid,
+    input wire [2:0] ret_rd,
+    input wire [2:0] ret_wb,
+    input wire [2:0] ret_snp,
+    input wire rd_freed,
+    input wire wb_freed,
+    input wire snp_freed,
+
+    // link transmit port
+    output reg tx_valid,
+    input wire tx_ready,
+    output reg [255:0] tx_flit,
+
+    output wire port_up,
+    output reg err_valid,
+    output reg [3:0] err_code
+);
+
+  // shared definitions, most unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "aeg_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam SLOTS = 3;
+  localparam CLASSES = 5;
+  localparam CREDITED = 3;
+  localparam CL_RD = 0;
+  localparam CL_WB = 1;
+  localparam CL_SNP = 2;
+  localparam CL_RSP = 3;
+  localparam CL_DAT = 4;
+  localparam [2:0] LAST_CLASS = 3'd4;
+  localparam REQ_DEPTH = 4;
+  localparam REQ_ADDR_W = 2;
+  localparam RSP_DEPTH = 8;
+  localparam RSP_ADDR_W = 3;
+  localparam DAT_DEPTH = 4;
+  localparam DAT_ADDR_W = 2;
+  localparam DAT_W = AEG_DATA_W + AEG_MSG_W;
+  localparam DATA_FLITS_W = 3;
+  localparam [AEG_CRD_W-1:0] RET_MAX = 5'd7;
+  localparam [1:0] ST_IDLE = 2'd0;
+  localparam [1:0] ST_WAIT = 2'd1;
+  localparam [1:0] ST_UP = 2'd2;
+
+  reg [1:0] state_q;
+  reg init_owed_q;
+  reg [AEG_CRD_W-1:0] credit_q[0:CREDITED-1];
+  reg [AEG_CRD_W-1:0] grant_q[0:CREDITED-1];
+  reg [AEG_CRD_W-1:0] pending_q[0:CREDITED-1];
+  reg [2:0] rotate_q;
+  reg [DATA_FLITS_W-1:0] data_left_q;
+  reg data_half_q;
+
+  // staging queues
+  wire [REQ_ADDR_W:0] rd_count;
+  wire [REQ_ADDR_W:0] wb_count;
+  wire [REQ_ADDR_W:0] snp_count;
+  wire [RSP_ADDR_W:0] rsp_count;
+  wire [DAT_ADDR_W:0] dat_count;
+  wire [3*AEG_MSG_W-1:0] rd_heads;
+  wire [3*AEG_MSG_W-1:0] wb_heads;
+  wire [3*AEG_MSG_W-1:0] snp_heads;
+  wire [3*AEG_MSG_W-1:0] rsp_heads;
+  wire [3*DAT_W-1:0] dat_heads;
+  reg [1:0] take[0:CLASSES-1];
+  wire dat_pop;
+
+  aeg_lnk_fifo #(
+      .WIDTH (AEG_MSG_W),
+      .DEPTH (REQ_DEPTH),
+      .ADDR_W(REQ_ADDR_W),
+      .PUSHES(1)
+  ) u_rd_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(rd_push),
+      .push_data(req_msg),
+      .pop_count(take[CL_RD]),
+      .count(rd_count),
+      .head_data(rd_heads)
+  );
+
+  aeg_lnk_fifo #(
+      .WIDTH (AEG_MSG_W),
+      .DEPTH (REQ_DEPTH),
+      .ADDR_W(REQ_ADDR_W),
+      .PUSHES(1)
+  ) u_wb_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(wb_push),
+      .push_data(req_msg),
+      .pop_count(take[CL_WB]),
+      .count(wb_count),
+      .head_data(wb_heads)
+  );
+
+  aeg_lnk_fifo #(
+      .WIDTH (AEG_MSG_W),
+      .DEPTH (REQ_DEPTH),
+      .ADDR_W(REQ_ADDR_W),
+      .PUSHES(1)
+  ) u_snp_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(snp_push),
+      .push_data(snp_msg),
+      .pop_count(take[CL_SNP]),
+      .count(snp_count),
+      .head_data(snp_heads)
+  );
+
+  aeg_lnk_fifo #(
+      .WIDTH (AEG_MSG_W),
+      .DEPTH (RSP_DEPTH),
+      .ADDR_W(RSP_ADDR_W),
+      .PUSHES(3)
+  ) u_rsp_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(rsp_push),
+      .push_data(rsp_msg),
+      .pop_count(take[CL_RSP]),
+      .count(rsp_count),
+      .head_data(rsp_heads)
+  );
+
+  wire [3*DAT_W-1:0] dat_entries = {
+    dat_data[2*AEG_DATA_W+:AEG_DATA_W],
+    dat_msg[2*AEG_MSG_W+:AEG_MSG_W],
+    dat_data[AEG_DATA_W+:AEG_DATA_W],
+    dat_msg[AEG_MSG_W+:AEG_MSG_W],
+    dat_data[0+:AEG_DATA_W],
+    dat_msg[0+:AEG_MSG_W]
+  };
+
+  // data messages leave the queue after their second data flit
+  aeg_lnk_fifo #(
+      .WIDTH (DAT_W),
+      .DEPTH (DAT_DEPTH),
+      .ADDR_W(DAT_ADDR_W),
+      .PUSHES(3)
+  ) u_dat_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(dat_push),
+      .push_data(dat_entries),
+      .pop_count({1'b0, dat_pop}),
+      .count(dat_count),
+      .head_data(dat_heads)
+  );
+
+  assign rd_ready  = rd_count < REQ_DEPTH[REQ_ADDR_W:0];
+  assign wb_ready  = wb_count < REQ_DEPTH[REQ_ADDR_W:0];
+  assign snp_ready = snp_count < REQ_DEPTH[REQ_ADDR_W:0];
+  assign rsp_ready = rsp_count <= RSP_DEPTH[RSP_ADDR_W:0] - 4'd3;
+  assign dat_ready = dat_count <= DAT_DEPTH[DAT_ADDR_W:0] - 3'd3;
+
+  // messages ready per class
+  reg [1:0] avail[0:CLASSES-1];
+
+  function automatic [1:0] min3;
+    input [AEG_CRD_W-1:0] count;
+    input [AEG_CRD_W-1:0] limit;
+    reg [AEG_CRD_W-1:0] low;
+    begin
+      low  = (count < limit) ? count : limit;
+      min3 = (low > 5'd3) ? 2'd3 : low[1:0];
+    end
+  endfunction
+
+  always @(*) begin
+    avail[CL_RD]  = min3({2'd0, rd_count}, credit_q[CL_RD]);
+    avail[CL_WB]  = min3({2'd0, wb_count}, credit_q[CL_WB]);
+    avail[CL_SNP] = min3({2'd0, snp_count}, credit_q[CL_SNP]);
+    avail[CL_RSP] = min3({1'b0, rsp_count}, 5'd3);
+    avail[CL_DAT] = min3({2'd0, dat_count}, 5'd3);
+  end
+
+  // flit choice
+  wire out_free = !tx_valid || tx_ready;
+  wire in_data = data_left_q != {DATA_FLITS_W{1'b0}};
+  wire send_init = out_free && init_owed_q && !in_data;
+  wire send_data = out_free && in_data;
+  wire header_slot = out_free && (state_q == ST_UP) && !init_owed_q && !in_data && !init_valid;
+
+  // slot allocation in rotating class order
+  reg [1:0] start[0:CLASSES-1];
+  reg [1:0] used;
+  reg [1:0] room;
+  reg [3:0] class_sum;
+  reg [2:0] class_index;
+  integer i;
+
+  always @(*) begin
+    used = 2'd0;
+    room = 2'd0;
+    class_sum = 4'd0;
+    class_index = 3'd0;
+    for (i = 0; i < CLASSES; i = i + 1) begin
+      take[i]  = 2'd0;
+      start[i] = 2'd0;
+    end
+    if (header_slot) begin
+      for (i = 0; i < CLASSES; i = i + 1) begin
+        class_sum = {1'b0, rotate_q} + i[3:0];
+        class_index = (class_sum > {1'b0, LAST_CLASS}) ? class_sum[2:0] - 3'd5 : class_sum[2:0];
+        room = 2'd3 - used;
+        start[class_index] = used;
+        take[class_index] = (avail[class_index] < room) ? avail[class_index] : room;
+        used = used + take[class_index];
+      end
+    end
+  end
+
+  reg [AEG_MSG_W-1:0] head_msg[0:CLASSES*SLOTS-1];
+  reg [AEG_MSG_W-1:0] slot_msg[0:SLOTS-1];
+  integer c;
+  integer j;
+  integer s;
+
+  always @(*) begin
+    for (j = 0; j < SLOTS; j = j + 1) begin
+      head_msg[CL_RD*SLOTS+j]  = rd_heads[j*AEG_MSG_W+:AEG_MSG_W];
+      head_msg[CL_WB*SLOTS+j]  = wb_heads[j*AEG_MSG_W+:AEG_MSG_W];
+      head_msg[CL_SNP*SLOTS+j] = snp_heads[j*AEG_MSG_W+:AEG_MSG_W];
+      head_msg[CL_RSP*SLOTS+j] = rsp_heads[j*AEG_MSG_W+:AEG_MSG_W];
+      head_msg[CL_DAT*SLOTS+j] = dat_heads[j*DAT_W+:AEG_MSG_W];
+    end
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      slot_msg[s] = {AEG_MSG_W{1'b0}};
+      for (c = 0; c < CLASSES; c = c + 1) begin
+        for (j = 0; j < SLOTS; j = j + 1) begin
+          if ((j < take[c]) && ({1'b0, start[c]} + j[2:0] == s[2:0])) begin
+            slot_msg[s] = slot_msg[s] | head_msg[c*SLOTS+j];
+          end
+        end
+      end
+    end
+  end
+
+  // credit returns carried by a header
+  reg [AEG_FLIT_CRD_RET_W-1:0] ret_ready[0:CREDITED-1];
+  reg [AEG_FLIT_CRD_RET_W-1:0] ret_send[0:CREDITED-1];
+  reg any_pending;
+
+  always @(*) begin
+    any_pending = 1'b0;
+    for (i = 0; i < CREDITED; i = i + 1) begin
+      ret_ready[i] = (pending_q[i] > RET_MAX) ? RET_MAX[AEG_FLIT_CRD_RET_W-1:0] :
+          pending_q[i][AEG_FLIT_CRD_RET_W-1:0];
+      any_pending = any_pending || (pending_q[i] != {AEG_CRD_W{1'b0}});
+    end
+  end
+
+  wire send_header = header_slot && ((used != 2'd0) || any_pending);
+
+  always @(*) begin
+    for (i = 0; i < CREDITED; i = i + 1) begin
+      ret_send[i] = send_header ? ret_ready[i] : {AEG_FLIT_CRD_RET_W{1'b0}};
+    end
+  end
+
+  wire [AEG_FLIT_W-1:0] header_flit = {
+    5'd0,
+    ret_send[CL_SNP],
+    ret_send[CL_WB],
+    ret_send[CL_RD],
+    slot_msg[2],
+    slot_msg[1],
+    slot_msg[0],
+    AEG_FLIT_HDR
+  };
+
+  wire [AEG_FLIT_W-1:0] init_flit = {
+    {(AEG_FLIT_W - AEG_FLIT_INIT_SOC_LSB - AEG_SOCK_W) {1'b0}},
+    socket_id,
+    AEG_CRD_SNP[AEG_CRD_W-1:0],
+    AEG_CRD_WB[AEG_CRD_W-1:0],
+    AEG_CRD_RD[AEG_CRD_W-1:0],
+    AEG_FLIT_INIT
+  };
+
+  wire [AEG_FLIT_W-1:0] data_flit = data_half_q ?
+      dat_heads[AEG_MSG_W+AEG_HALF_W+:AEG_HALF_W] : dat_heads[AEG_MSG_W+:AEG_HALF_W];
+
+  assign dat_pop = send_data && data_half_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_valid <= 1'b0;
+    end else if (out_free) begin
+      tx_valid <= send_init || send_data || send_header;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (send_init) begin
+      tx_flit <= init_flit;
+    end else if (send_data) begin
+      tx_flit <= data_flit;
+    end else if (send_header) begin
+      tx_flit <= header_flit;
+    end
+  end
+
+  // credits, returns and checks
+  reg [AEG_CRD_W:0] credit_sum[0:CREDITED-1];
+  reg [AEG_CRD_W-1:0] credit_next[0:CREDITED-1];
+  reg [AEG_CRD_W-1:0] pending_next[0:CREDITED-1];
+  reg [AEG_FLIT_CRD_RET_W-1:0] ret_in[0:CREDITED-1];
+  reg [CREDITED-1:0] freed;
+
+  always @(*) begin
+    ret_in[CL_RD] = ret_rd;
+    ret_in[CL_WB] = ret_wb;
+    ret_in[CL_SNP] = ret_snp;
+    freed = {snp_freed, wb_freed, rd_freed};
+    err_valid = 1'b0;
+    err_code = AEG_ERR_CREDIT[AEG_ERR_W-1:0];
+    for (i = 0; i < CREDITED; i = i + 1) begin
+      credit_sum[i] = {1'b0, credit_q[i]} - {4'd0, take[i]} +
+          (ret_valid ? {3'd0, ret_in[i]} : 6'd0);
+      credit_next[i] = credit_sum[i][AEG_CRD_W-1:0];
+      if (credit_sum[i] > {1'b0, grant_q[i]}) begin
+        err_valid = 1'b1;
+        credit_next[i] = credit_q[i] - {3'd0, take[i]};
+      end
+      pending_next[i] = pending_q[i] - {2'd0, ret_send[i]} + {4'd0, freed[i]};
+    end
+    if (init_valid) begin
+      credit_next[CL_RD]  = init_rd;
+      credit_next[CL_WB]  = init_wb;
+      credit_next[CL_SNP] = init_snp;
+      if (state_q == ST_UP) begin
+        for (i = 0; i < CREDITED; i = i + 1) begin
+          pending_next[i] = {AEG_CRD_W{1'b0}};
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < CREDITED; i = i + 1) begin
+        credit_q[i]  <= {AEG_CRD_W{1'b0}};
+        grant_q[i]   <= {AEG_CRD_W{1'b0}};
+        pending_q[i] <= {AEG_CRD_W{1'b0}};
+      end
+    end else begin
+      for (i = 0; i < CREDITED; i = i + 1) begin
+        credit_q[i]  <= credit_next[i];
+        pending_q[i] <= pending_next[i];
+      end
+      if (init_valid) begin
+        grant_q[CL_RD]  <= init_rd;
+        grant_q[CL_WB]  <= init_wb;
+        grant_q[CL_SNP] <= init_snp;
+      end
+    end
+  end
+
+  // port state and initialization
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= ST_IDLE;
+      init_owed_q <= 1'b0;
+    end else begin
+      if (send_init) begin
+        init_owed_q <= 1'b0;
+      end
+      case (state_q)
+        ST_IDLE: begin
+          if (init_valid) begin
+            state_q <= ST_UP;
+            init_owed_q <= 1'b1;
+          end else if (rfa_init_done && peer_member) begin
+            state_q <= ST_WAIT;
+            init_owed_q <= 1'b1;
+          end
+        end
+        ST_WAIT: begin
+          if (init_valid) begin
+            state_q <= ST_UP;
+          end
+        end
+        default: begin
+          if (init_valid) begin
+            init_owed_q <= 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign port_up = state_q == ST_UP;
+
+  // header rotation and data flits
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rotate_q <= 3'd0;
+      data_left_q <= {DATA_FLITS_W{1'b0}};
+      data_half_q <= 1'b0;
+    end else begin
+      if (send_header && (used != 2'd0)) begin
+        rotate_q <= (rotate_q == LAST_CLASS) ? 3'd0 : rotate_q + 3'd1;
+      end
+      if (send_header) begin
+        data_left_q <= {take[CL_DAT], 1'b0};
+        data_half_q <= 1'b0;
+      end else if (send_data) begin
+        data_left_q <= data_left_q - 3'd1;
+        data_half_q <= !data_half_q;
+      end
+    end
+  end
+
+endmodule

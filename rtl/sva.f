@@ -1,0 +1,7 @@
+rtl/biv/aeg_biv_sva.sv
+rtl/cfg/aeg_cfg_sva.sv
+rtl/hom/aeg_hom_sva.sv
+rtl/lnk/aeg_lnk_sva.sv
+rtl/rfa/aeg_rfa_sva.sv
+rtl/rqt/aeg_rqt_sva.sv
+rtl/snp/aeg_snp_sva.sv
