@@ -167,7 +167,10 @@ module aeg_top (
   wire [AEG_RST_W-1:0] rfa_res_rstate;
   wire [AEG_SOCKS-1:0] rfa_res_rshr;
   wire rfa_res_epoch;
+  // mode field of the result, read by the filter unit bench only
+  /* verilator lint_off UNUSEDSIGNAL */
   wire rfa_res_filter_en;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire rfa_res_line_pres;
   wire rfa_res_region_pres;
   wire rfa_res_slot_hit;
@@ -643,6 +646,7 @@ module aeg_top (
       .rst_n(rst_n_sync),
       .socket_id(socket_id),
       .rfa_init_done(rfa_init_done),
+      .cfg_members(cfg_members),
       .lnk_tx_valid(lnk_tx_valid),
       .lnk_tx_ready(lnk_tx_ready),
       .lnk_tx_flit(lnk_tx_flit),
