@@ -26,7 +26,9 @@ After reset the filter is invalidated by an initialization walk of 256 cycles
 (``llc_req_ready``, ``llc_wb_ready``, ``llc_snp_rsp_ready``, ``mem_rsp_ready``
 and ``lnk_rx_ready``) is low while the block is in reset and until the walk has
 finished, and no output channel is valid then. The APB slave is usable in the
-first cycle after ``rst_n`` rises. ``STATUS.INIT_DONE`` reads 1 once the walk has
+first cycle after ``rst_n`` rises. A read completes at once, with the reset
+values, and a write is held with ``pready`` low for up to two cycles until the
+synchronized reset has ended. ``STATUS.INIT_DONE`` reads 1 once the walk has
 finished.
 
 A reset returns the whole block to its reset state: every tracker is free, the
@@ -473,9 +475,11 @@ arbiter starves no class.
 Initialization
 ~~~~~~~~~~~~~~
 
-After reset and the filter walk, each port sends an initialization flit that
-grants its full credits, and sends nothing else until it has received the
-peer's initialization flit. A port that is already up and receives an
+After reset and the filter walk, each port whose peer is a member socket
+sends an initialization flit that grants its full credits, and sends nothing
+else until it has received the peer's initialization flit. A port whose peer
+is not a member stays idle, and answers an initialization flit if one
+arrives. A port that is already up and receives an
 initialization flit (its peer was reset alone) discards its transmit credits
 for that port, takes the granted ones, and answers with an initialization flit
 of its own. ``LINK_STATUS`` shows which ports are up.
@@ -483,11 +487,27 @@ of its own. ``LINK_STATUS`` shows which ports are up.
 Errors
 ~~~~~~
 
-A flit with a reserved type, a slot with a reserved opcode, a credit return
-that would raise a count above its grant, a message that overflows a receive
-queue, and a response for a tracker that is not waiting for it are dropped,
-counted and captured in ``ERR_STATUS`` and ``ERR_INFO``, and raise ``irq`` when
-enabled.
+Link errors are dropped and captured in ``ERR_STATUS`` and ``ERR_INFO``, and
+raise ``irq`` when enabled.
+
+.. list-table:: Link errors
+   :header-rows: 1
+
+   * - Error
+     - ERR_STATUS bit
+   * - Reserved flit type or reserved opcode
+     - FLIT
+   * - Credit return above the grant, or a message that overflows a receive
+       queue
+     - CREDIT
+   * - Header flit before the port is up, or an initialization flit with
+       the wrong socket number
+     - PROTOCOL
+   * - A response for a tracker that is not waiting for it
+     - UNEXPECTED (not reported yet, see the known issues)
+
+When one port has a second error before the first has been captured, the
+second is lost.
 
 Protocol
 --------
@@ -575,8 +595,10 @@ LLC may hold the line (presence bit, or the bit of a back-invalidation slot
 that holds the region), the snoop is sent to the LLC and the response reports
 what the LLC found. Otherwise the response is I without an LLC snoop. In both
 cases a writeback tracker that holds the line and has not given it supplies the
-data (SnpData, M), checked in the cycle that the LLC response is accepted or
-the lookup result arrives. A SnpInv clears the line's presence bit unless a
+data (SnpData, M). The writeback trackers are checked in the cycle that the
+lookup result arrives, or, after an LLC snoop, no earlier than the cycle after
+the LLC response is accepted. The search and its timing are given under Unit
+interfaces (Writeback search). A SnpInv clears the line's presence bit unless a
 read tracker of this socket for that line has looked up and not retired.
 
 The region-present bit of a snoop response is 1 when the entry is valid with
@@ -675,8 +697,9 @@ Back-invalidation
 Each of 4 slots holds one victim region and its presence bits. It sends
 BackInv for each present line, one per cycle shared by the slots, and only when
 a writeback tracker has been reserved for that line. A dirty response moves
-the line into the reserved tracker in the cycle it is accepted, and the line
-then follows the writeback flow. A slot frees when every line is answered.
+the line into the reserved tracker two cycles after it is accepted (Unit
+interfaces, Back-invalidation writebacks), and the line then follows the
+writeback flow. A slot frees when every line is answered.
 Snoops to a slot's region are answered from the slot's presence bits.
 
 Sweeps walk every set, one op per set at the lowest priority. A way sweep
@@ -1015,22 +1038,47 @@ Writeback search
 
 ``aeg_snp`` asks ``aeg_rqt`` for dirty data on ``snp_wbq`` (line address and
 snoop tracker). In the cycle of the transfer ``aeg_rqt`` searches its
-writeback trackers that hold data and have not given it, marks the one found as
-given, and later answers once on ``rqt_wbq`` with the snoop tracker, hit and
-the line. ``aeg_snp`` issues the search in the cycle that it accepts the LLC
-response, or the lookup result when no LLC snoop is needed.
+writeback trackers that hold data and have not given it, together with the
+dirty back-invalidation outcome that it takes in that cycle and a WbDirty of
+the line accepted on ``llc_wb`` in that cycle. It marks the one found as given,
+and later answers once on ``rqt_wbq`` with the snoop tracker, hit and the line.
+
+``aeg_snp`` registers every LLC snoop response in the cycle it is accepted and
+uses it from the next cycle on. A snoop response leaves the register in the
+first cycle after acceptance in which ``snp_wbq`` is free, and its search is
+issued in that cycle. ``llc_snp_rsp_ready`` is low while a response waits in
+the register. When no LLC snoop is needed, the search is issued in the cycle of
+the lookup result, or later if ``snp_wbq`` is busy.
+
+The search of an LLC response always finds dirty data that left the LLC before
+the response. Let the response for line X be accepted in cycle t, so its search
+runs in cycle t+1 or later.
+
+* A dirty BackInv response for X was sent earlier and, because the LLC answers
+  one line in order, was accepted in cycle t-1 or earlier. Its line reaches the
+  reserved tracker in cycle t+1 or earlier (Back-invalidation writebacks), so
+  the search finds it either as the outcome taken in its own cycle or in the
+  tracker.
+* A WbDirty of X was accepted on ``llc_wb`` in cycle t or earlier, because the
+  LLC holds the response of X while such a WbDirty is presented and not
+  accepted. Its tracker holds the line from cycle t+1.
 
 Back-invalidation writebacks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``aeg_biv`` reserves a writeback tracker for a line on ``biv_rsv`` and gets its
 number on ``rqt_rsv_id`` with the transfer. It sends the BackInv through
-``aeg_snp`` on ``biv_binv`` with tag {1, slot, line}. ``aeg_snp`` passes every
-LLC response whose tag has bit 8 set to ``aeg_biv`` on ``snp_biv`` in the cycle
-it is accepted, and ``aeg_biv`` presents it to ``aeg_rqt`` on ``biv_fin`` in the
-same cycle: dirty with the line (the tracker starts the writeback flow), or
-clean (the tracker is released). ``aeg_snp`` uses tags with bit 8 clear for its
-own trackers.
+``aeg_snp`` on ``biv_binv`` with tag {1, slot, line}. ``aeg_snp`` uses tags with
+bit 8 clear for its own trackers.
+
+An LLC response whose tag has bit 8 set passes through the response register of
+``aeg_snp`` and is never held there. If it is accepted in cycle t, ``aeg_snp``
+passes it to ``aeg_biv`` on ``snp_biv`` in cycle t+1, and ``aeg_biv`` clears the
+line from its slot and presents the outcome to ``aeg_rqt`` on ``biv_fin`` in
+the same cycle, dirty with the line or clean. ``aeg_rqt`` registers
+``biv_fin`` and takes the outcome in cycle t+2. A dirty line is then written
+into the reserved tracker, which starts the writeback flow, and a clean
+outcome releases the tracker.
 
 Observation points
 ~~~~~~~~~~~~~~~~~~
