@@ -33,7 +33,9 @@ finished.
 
 A reset returns the whole block to its reset state: every tracker is free, the
 filter is invalid, credits are reinitialized over the links and the registers
-take their reset values. A system is normally reset as a whole. A lone socket
+take their reset values. A system is normally reset as a whole. A leaving socket reports Departed only when none of its trackers is
+allocated and no LLC snoop or BackInv is outstanding, because a SnpInv clears
+the presence bit at lookup while the LLC may still hold the line. A lone socket
 may be reset only after it has left the system and while no other socket sends
 it traffic, and only if it homes no memory in use.
 
@@ -255,6 +257,9 @@ These rules bind the LLC, and the testbench's LLC model keeps them.
 
 * The LLC has at most one read outstanding per line, and does not send a read
   for a line until its eviction of that line has been accepted.
+* The LLC does not evict a line while its own read of that line (an upgrade
+  from S) is outstanding. The bridge orders the eviction behind the read, so
+  the presence bit would be cleared after the fill installed the line.
 * A line is installed when its fill is accepted. The LLC accepts every fill.
 * The LLC answers every snoop without waiting for any of its own requests.
 * The bridge never reuses a snoop tag while a snoop with that tag is
@@ -1044,11 +1049,13 @@ the line accepted on ``llc_wb`` in that cycle. It marks the one found as given,
 and later answers once on ``rqt_wbq`` with the snoop tracker, hit and the line.
 
 ``aeg_snp`` registers every LLC snoop response in the cycle it is accepted and
-uses it from the next cycle on. A snoop response leaves the register in the
-first cycle after acceptance in which ``snp_wbq`` is free, and its search is
-issued in that cycle. ``llc_snp_rsp_ready`` is low while a response waits in
-the register. When no LLC snoop is needed, the search is issued in the cycle of
-the lookup result, or later if ``snp_wbq`` is busy.
+uses it from the next cycle on. A snoop response leaves the register, and its
+search is issued, in the first cycle after acceptance in which ``snp_wbq`` is
+ready, no parked search or lookup result takes the port, and, for a dirty
+response, no search answer writes the snoop line buffer. ``llc_snp_rsp_ready``
+is low while a response waits in the register. When no LLC snoop is needed, the
+search is issued in the cycle of the lookup result, or later if the port is
+taken.
 
 The search of an LLC response always finds dirty data that left the LLC before
 the response. Let the response for line X be accepted in cycle t, so its search

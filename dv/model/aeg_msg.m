@@ -3,9 +3,11 @@ const
   REGIONS: 2;
   LINES: 2;
   VALUES: 2;
-  DEPTH: 3;
+  DEPTH: 2;
+  READS: 2;
   LLC_DEPTH: 4;
   LEAVER: 2;
+  TOGGLER: 1;
 
   -- counterexample switches, every one true for the checked protocol
   LLC_LINE_ORDER: true;
@@ -76,7 +78,6 @@ type
     marked: boolean;
     observed: vector;
     presence: vector;
-    epoch: boolean;
   end;
 
   wb_state: enum {WFree, WBiv, WWait};
@@ -126,9 +127,7 @@ type
     llc_r_count: 0..LLC_DEPTH;
     llc_r: array[0..LLC_DEPTH-1] of llc_rsp;
     filter_on: boolean;
-    epoch: boolean;
     members: vector;
-    sweep: boolean;
     leave: phase;
     credit: vector;
     init_rx: vector;
@@ -145,8 +144,6 @@ type
     dirty: boolean;
     data: value;
     acked: boolean;
-    write_pending: boolean;
-    write_data: value;
   end;
 
   home_read: record
@@ -167,8 +164,20 @@ type
 var
   sock: array[socket] of bridge;
   homes: array[region] of home;
-  chan: array[socket] of array[socket] of array[class] of queue;
+  chan: array[0..SOCKETS*SOCKETS*4-1] of queue;
   last: array[region] of array[line] of value;
+
+function link(src: socket; dst: socket; c: class): 0..SOCKETS*SOCKETS*4-1;
+var k: 0..3;
+begin
+  switch c
+  case REQ: k := 0;
+  case SNP: k := 1;
+  case RSP: k := 2;
+  else k := 3;
+  end;
+  return (src * SOCKETS + dst) * 4 + k;
+end;
 
 -- region r is homed at socket r
 function home_of(r: region): socket;
@@ -193,21 +202,21 @@ begin
   if m.op = SnpRsp & m.dirty then
     c := DAT;
   end;
-  assert chan[src][dst][c].count < DEPTH "link queue overflow";
-  chan[src][dst][c].slots[chan[src][dst][c].count] := m;
-  chan[src][dst][c].slots[chan[src][dst][c].count].src := src;
-  chan[src][dst][c].count := chan[src][dst][c].count + 1;
+  assert chan[link(src, dst, c)].count < DEPTH "link queue overflow";
+  chan[link(src, dst, c)].slots[chan[link(src, dst, c)].count] := m;
+  chan[link(src, dst, c)].slots[chan[link(src, dst, c)].count].src := src;
+  chan[link(src, dst, c)].count := chan[link(src, dst, c)].count + 1;
 end;
 
 procedure pop(src: socket; dst: socket; c: class);
 begin
   for i: 0..DEPTH-2 do
-    if i + 1 < chan[src][dst][c].count then
-      chan[src][dst][c].slots[i] := chan[src][dst][c].slots[i + 1];
+    if i + 1 < chan[link(src, dst, c)].count then
+      chan[link(src, dst, c)].slots[i] := chan[link(src, dst, c)].slots[i + 1];
     end;
   end;
-  chan[src][dst][c].count := chan[src][dst][c].count - 1;
-  undefine chan[src][dst][c].slots[chan[src][dst][c].count];
+  chan[link(src, dst, c)].count := chan[link(src, dst, c)].count - 1;
+  undefine chan[link(src, dst, c)].slots[chan[link(src, dst, c)].count];
 end;
 
 procedure llc_push(s: socket; biv: boolean; r: region; l: line; inv: boolean);
@@ -222,6 +231,18 @@ begin
   sock[s].llc_q_count := n + 1;
 end;
 
+-- reads offered by each socket
+function allowed(s: socket; r: region; l: line; op: opcode): boolean;
+begin
+  if r = 0 & l = 0 then
+    return s != LEAVER;
+  elsif r = 0 then
+    return op = RdShared;
+  else
+    return s = 0 & op = RdShared;
+  end;
+end;
+
 -- ownership of a line for the snoop-set check
 function holds_region(s: socket; r: region): boolean;
 begin
@@ -229,11 +250,23 @@ begin
     if sock[s].llc[r][l].st != I then
       return true;
     end;
-    if sock[s].wb.st != WFree & sock[s].wb.r = r & sock[s].wb.l = l & !sock[s].wb.given then
+    if sock[s].wb.st = WWait & sock[s].wb.r = r & sock[s].wb.l = l & !sock[s].wb.given then
       return true;
     end;
   end;
   return false;
+end;
+
+function reads_out(): 0..SOCKETS;
+var n: 0..SOCKETS;
+begin
+  n := 0;
+  for s: socket do
+    if sock[s].rd.st != RFree then
+      n := n + 1;
+    end;
+  end;
+  return n;
 end;
 
 function rd_busy_line(s: socket; r: region; l: line): boolean;
@@ -391,7 +424,6 @@ begin
 
   sock[s].rd.snoops := snoops;
   sock[s].rd.marked := false;
-  sock[s].rd.epoch := sock[s].epoch;
   sock[s].rd.st := RWait;
   send_request(s, false);
 end;
@@ -433,7 +465,7 @@ begin
     sock[s].ent.presence[l] := false;
   elsif slot_hit(s, r) then
     sock[s].slot.presence[l] := false;
-  else
+  elsif !(sock[s].snp[r][l].busy & sock[s].snp[r][l].inv) then
     error "eviction of a line with no filter record";
   end;
 end;
@@ -500,7 +532,7 @@ begin
     llc_push(s, false, r, l, op = SnpInv);
   else
     dirty := false;
-    if sock[s].wb.st != WFree & sock[s].wb.r = r & sock[s].wb.l = l & !sock[s].wb.given then
+    if sock[s].wb.st = WWait & sock[s].wb.r = r & sock[s].wb.l = l & !sock[s].wb.given then
       dirty := true;
       data := sock[s].wb.data;
       if GIVEN_MARK then
@@ -532,18 +564,16 @@ begin
     sock[s].llc_r_count := 0;
     undefine sock[s].llc_r;
     sock[s].filter_on := true;
-    sock[s].epoch := false;
     for x: socket do
       sock[s].members[x] := true;
       sock[s].credit[x] := true;
       sock[s].init_rx[x] := false;
     end;
-    sock[s].sweep := false;
     sock[s].leave := Member;
     for d: socket do
       for c: class do
-        chan[s][d][c].count := 0;
-        undefine chan[s][d][c].slots;
+        chan[link(s, d, c)].count := 0;
+        undefine chan[link(s, d, c)].slots;
       end;
     end;
   end;
@@ -551,7 +581,6 @@ begin
     for l: line do
       undefine homes[r].lines[l];
       homes[r].lines[l].st := HFree;
-      homes[r].lines[l].write_pending := false;
       homes[r].mem[l] := 0;
       last[r][l] := 0;
     end;
@@ -571,6 +600,8 @@ ruleset s: socket; r: region; l: line; op: opcode do
     (op = RdShared | op = RdOwn)
     & sock[s].leave = Member
     & sock[s].rd.st = RFree
+    & reads_out() < READS
+    & allowed(s, r, l, op)
     & (sock[s].llc[r][l].st = I | (op = RdOwn & sock[s].llc[r][l].st = S))
   ==>
   begin
@@ -586,7 +617,8 @@ end;
 
 ruleset s: socket; r: region; l: line do
   rule "llc store"
-    sock[s].llc[r][l].st = E | sock[s].llc[r][l].st = M
+    s != LEAVER & r = 0 & l = 0
+    & (sock[s].llc[r][l].st = E | sock[s].llc[r][l].st = M)
   ==>
   begin
     sock[s].llc[r][l].st := M;
@@ -756,7 +788,9 @@ ruleset s: socket; i: 0..LLC_DEPTH-1 do
     else
       assert sock[s].snp[p.r][p.l].busy "llc response with no snoop tracker";
       dirty := p.dirty;
-      data := p.data;
+      if dirty then
+        data := p.data;
+      end;
       -- same-cycle check of the writeback trackers
       if !dirty & sock[s].wb.st = WWait & sock[s].wb.r = p.r & sock[s].wb.l = p.l & !sock[s].wb.given then
         dirty := true;
@@ -797,15 +831,48 @@ begin
   end;
 end;
 
+-- the line frees at CompAck, memory writes complete at once
+procedure line_free(r: region; l: line);
+begin
+  if homes[r].lines[l].st = HAck & homes[r].lines[l].acked then
+    undefine homes[r].lines[l];
+    homes[r].lines[l].st := HFree;
+  end;
+end;
+
+procedure home_complete(h: region; l: line);
+var m: message;
+begin
+  undefine m;
+  m.op := Comp;
+  m.r := h;
+  m.l := l;
+  m.data := homes[h].lines[l].data;
+  if homes[h].lines[l].op = RdOwn then
+    m.found := (!HOME_WRITES_DIRTY & homes[h].lines[l].dirty) ? M : E;
+  else
+    m.found := homes[h].lines[l].holder ? S : E;
+  end;
+  m.presence := homes[h].lines[l].presence;
+  send(home_of(h), homes[h].lines[l].requester, m);
+  homes[h].lines[l].st := HAck;
+  undefine homes[h].lines[l].pending;
+  undefine homes[h].lines[l].presence;
+  undefine homes[h].lines[l].holder;
+  undefine homes[h].lines[l].dirty;
+  undefine homes[h].lines[l].data;
+  undefine homes[h].lines[l].op;
+end;
+
 -- link receive
 
 ruleset src: socket; dst: socket; c: class do
   rule "receive"
-    chan[src][dst][c].count > 0
+    chan[link(src, dst, c)].count > 0
   ==>
   var m: message; r: region; l: line; hl: home_line;
   begin
-    m := chan[src][dst][c].slots[0];
+    m := chan[link(src, dst, c)].slots[0];
     r := m.r;
     l := m.l;
     pop(src, dst, c);
@@ -846,10 +913,11 @@ ruleset src: socket; dst: socket; c: class do
         homes[r].lines[l].dirty := true;
         homes[r].lines[l].data := m.data;
         if HOME_WRITES_DIRTY | homes[r].lines[l].op = RdShared then
-          assert !homes[r].lines[l].write_pending "second memory write";
-          homes[r].lines[l].write_pending := true;
-          homes[r].lines[l].write_data := m.data;
+          homes[r].mem[l] := m.data;
         end;
+      end;
+      if !any_of(homes[r].lines[l].pending) then
+        home_complete(r, l);
       end;
 
     case Comp:
@@ -863,6 +931,7 @@ ruleset src: socket; dst: socket; c: class do
         error "unexpected CompAck";
       end;
       homes[r].lines[l].acked := true;
+      line_free(r, l);
 
     case WbGo:
       if sock[dst].wb.st != WWait | sock[dst].wb.r != r | sock[dst].wb.l != l then
@@ -884,11 +953,11 @@ ruleset src: socket; dst: socket; c: class do
         error "unexpected WbData";
       end;
       if !m.cancelled then
-        homes[r].lines[l].write_pending := true;
-        homes[r].lines[l].write_data := m.data;
+        homes[r].mem[l] := m.data;
       end;
       homes[r].lines[l].st := HAck;
       homes[r].lines[l].acked := true;
+      line_free(r, l);
 
     else
       error "unknown message";
@@ -935,6 +1004,9 @@ ruleset h: region; x: socket do
     end;
     undefine homes[h].reads[x];
     homes[h].reads[x].valid := false;
+    if !any_of(homes[h].lines[l].pending) then
+      home_complete(h, l);
+    end;
   end;
 
   rule "home writeback"
@@ -956,77 +1028,16 @@ ruleset h: region; x: socket do
   end;
 end;
 
-ruleset h: region; l: line do
-  rule "home completion"
-    homes[h].lines[l].st = HSnoop
-    & !any_of(homes[h].lines[l].pending)
-  ==>
-  var m: message;
-  begin
-    undefine m;
-    m.op := Comp;
-    m.r := h;
-    m.l := l;
-    m.data := homes[h].lines[l].data;
-    if homes[h].lines[l].op = RdOwn then
-      m.found := (!HOME_WRITES_DIRTY & homes[h].lines[l].dirty) ? M : E;
-    else
-      m.found := homes[h].lines[l].holder ? S : E;
-    end;
-    m.presence := homes[h].lines[l].presence;
-    send(home_of(h), homes[h].lines[l].requester, m);
-    homes[h].lines[l].st := HAck;
-    undefine homes[h].lines[l].pending;
-    undefine homes[h].lines[l].presence;
-    undefine homes[h].lines[l].holder;
-    undefine homes[h].lines[l].dirty;
-    undefine homes[h].lines[l].data;
-    undefine homes[h].lines[l].op;
-  end;
-
-  rule "memory write"
-    homes[h].lines[l].write_pending
-  ==>
-  begin
-    homes[h].mem[l] := homes[h].lines[l].write_data;
-    homes[h].lines[l].write_pending := false;
-    undefine homes[h].lines[l].write_data;
-  end;
-
-  rule "home line free"
-    homes[h].lines[l].st = HAck
-    & homes[h].lines[l].acked
-    & !homes[h].lines[l].write_pending
-  ==>
-  begin
-    undefine homes[h].lines[l];
-    homes[h].lines[l].st := HFree;
-    homes[h].lines[l].write_pending := false;
-  end;
-end;
-
 -- epoch switch
 
 ruleset s: socket do
+  -- the previous epoch has drained when the read tracker has not looked up
   rule "filter enable toggle"
-    sock[s].rd.st = RFree | sock[s].rd.st = RLook | sock[s].rd.st = RPark | sock[s].rd.epoch = sock[s].epoch
+    s = TOGGLER
+    & (sock[s].rd.st = RFree | sock[s].rd.st = RLook | sock[s].rd.st = RPark)
   ==>
   begin
     sock[s].filter_on := !sock[s].filter_on;
-    sock[s].epoch := !sock[s].epoch;
-  end;
-
-  rule "departure sweep"
-    sock[s].sweep
-  ==>
-  begin
-    if sock[s].ent.st != RInv then
-      sock[s].ent.sharers[LEAVER] := false;
-      if sock[s].ent.st = RShr & !any_of(sock[s].ent.sharers) then
-        sock[s].ent.st := RPrv;
-      end;
-    end;
-    sock[s].sweep := false;
   end;
 end;
 
@@ -1038,7 +1049,6 @@ rule "leave apply"
 ==>
 begin
   sock[LEAVER].leave := Leaving;
-  sock[LEAVER].epoch := !sock[LEAVER].epoch;
 end;
 
 rule "leave flush"
@@ -1052,8 +1062,11 @@ begin
   sock[LEAVER].leave := Flushed;
 end;
 
+-- a SnpInv clears presence at lookup, so departure also waits for the llc snoop port to empty
 rule "departed"
   sock[LEAVER].leave = Flushed
+  & sock[LEAVER].llc_q_count = 0
+  & sock[LEAVER].llc_r_count = 0
   & sock[LEAVER].rd.st = RFree
   & sock[LEAVER].wb.st = WFree
   & !sock[LEAVER].slot.busy
@@ -1070,19 +1083,23 @@ ruleset s: socket do
   ==>
   begin
     sock[s].members[LEAVER] := false;
-    sock[s].epoch := !sock[s].epoch;
-    sock[s].sweep := true;
+
+    -- departure sweep of the one entry
+    if sock[s].ent.st != RInv then
+      sock[s].ent.sharers[LEAVER] := false;
+      if sock[s].ent.st = RShr & !any_of(sock[s].ent.sharers) then
+        sock[s].ent.st := RPrv;
+      end;
+    end;
   end;
 
   rule "member add"
     s != LEAVER
     & sock[LEAVER].leave = Departed
     & !sock[s].members[LEAVER]
-    & forall y: socket do !sock[y].sweep end
   ==>
   begin
     sock[s].members[LEAVER] := true;
-    sock[s].epoch := !sock[s].epoch;
   end;
 end;
 
@@ -1093,22 +1110,20 @@ rule "join"
 ==>
 begin
   sock[LEAVER].leave := Member;
-  sock[LEAVER].epoch := !sock[LEAVER].epoch;
 end;
 
 -- lone reset of the departed socket and link re-initialization
 rule "lone reset"
   sock[LEAVER].leave = Departed
-  & forall s: socket do s = LEAVER | (!sock[s].members[LEAVER] & !sock[s].sweep) end
+  & forall s: socket do s = LEAVER | !sock[s].members[LEAVER] end
   & forall s: socket do
       forall c: class do
-        chan[s][LEAVER][c].count = 0 & chan[LEAVER][s][c].count = 0
+        chan[link(s, LEAVER, c)].count = 0 & chan[link(LEAVER, s, c)].count = 0
       end
     end
 ==>
 begin
   sock[LEAVER].filter_on := true;
-  sock[LEAVER].epoch := false;
   for s: socket do
     if s != LEAVER then
       sock[LEAVER].credit[s] := false;

@@ -1,0 +1,429 @@
+Protocol models
+===============
+
+The region protocol and the filter pipeline are model-checked with rumur. Two Murphi models are
+kept in ``dv/model``. ``aeg_msg.m`` holds the protocol as messages between sockets, and
+``aeg_pipe.m`` holds one filter bank cycle by cycle. ``make model`` runs both through
+``dv/model/run.sh`` together with every counterexample switch. Each run is translated with one
+thread, compiled with ``cc -O2 -mcx16``, checked with the stuttering deadlock check and stopped
+after 300 s. Up to four runs go at a time. The script fails on any error in a checked model, on a
+switch run that does not end with its named error, on any result it cannot parse and on any run
+that reaches the time limit. The target is not part of CI.
+
+Message model
+-------------
+
+The message model has three sockets and two regions of two lines each. Region 0 is homed at
+socket 0 and region 1 at socket 1. Socket 2 homes no memory and is the socket that leaves, is
+reset alone and joins again. Data values are 0 and 1, and every store toggles the line's value
+and the global record of the last write.
+
+Each socket contains the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - contents
+   * - LLC
+     - MESI state and value per line, a snoop queue and a response list for ``llc_snp``
+   * - filter
+     - one set of one way (tag, region state, two presence bits, sharer vector)
+   * - back-invalidation
+     - one slot (tag, presence bits, BackInv progress per line)
+   * - requester
+     - one read tracker and one writeback tracker, shared by WbDirty and BackInv data
+   * - snoop responder
+     - one snoop tracker per line
+   * - home
+     - per line a blocked-line record with the serving tracker, per source one read and one
+       writeback request, memory
+   * - modes
+     - filter enable, member mask, leave phase, REQ credits per home
+
+Messages travel on one in-order queue per source, destination and class (REQ, SNP, RSP, DAT).
+A filter op is one atomic step. Every receive rule checks that the state expects the message,
+and any other message is an error.
+
+The traffic that the sockets offer is limited as follows, to keep the run short.
+
+.. list-table::
+   :header-rows: 1
+
+   * - line
+     - reads
+     - stores
+   * - region 0, line 0
+     - RdShared and RdOwn from sockets 0 and 1
+     - sockets 0 and 1
+   * - region 0, line 1
+     - RdShared from every socket
+     - none
+   * - region 1, lines 0 and 1
+     - RdShared from socket 0
+     - none
+
+Pipeline model
+--------------
+
+The pipeline model is one bank with one set of two ways and three regions of one line, so every
+read miss needs a victim. It has two read trackers, one back-invalidation slot, a write buffer of
+four rows and one remote socket that snoops. The ``clock`` rule is one clock. It offers P0 a read
+of a ready tracker, an EvictClean of a line in the LLC, a snoop, or nothing. Fills, retirements
+and the release of the slot are rules of their own that fire between clocks, and each is compared
+with the ops in P0 to P3 as it fires.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work in the model
+   * - P0
+     - waits one cycle behind a same-set op in P1, or while the write buffer has no room
+   * - P1
+     - macro read of the set (its result is not kept, because P2 reads the same row)
+   * - P2
+     - newest row from P3's registered result, then the write buffer, then the macro;
+       pinned-way search and slot search
+   * - P3
+     - next state, victim, free-slot check, tracker record, replay marks, result register
+   * - write buffer
+     - takes P3's registered result one cycle later, writes the macro in a cycle with no P1 read
+
+Properties
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - model
+     - form
+   * - single writer or multiple readers
+     - message
+     - invariant over every LLC line
+   * - every read returns the last write
+     - message
+     - checked at every installed fill, and every valid LLC copy equals the last write
+   * - inclusion
+     - both
+     - every line in an LLC has its presence bit or its slot bit set
+   * - snoop set
+     - message
+     - when the home serves a read, every other socket that holds a line of the region (in its LLC
+       or as ungiven writeback data) is in the snoop set, or the requester's tracker is marked
+   * - snoop set
+     - pipeline
+     - a lookup includes every socket whose snoop has passed P3, and a snoop's P3 leaves no
+       looked-up read of its region that neither snoops it nor is marked
+   * - departure
+     - message
+     - a socket that reports Departed holds no line
+   * - pinned entry kept
+     - pipeline
+     - the entry of an outstanding tracker still holds its region
+   * - one record per region
+     - pipeline
+     - no two ways and no way and slot hold the same region
+   * - no lost wake-up
+     - pipeline
+     - a parked read always has a pinning tracker in its set or a busy slot
+   * - drain
+     - message
+     - from every state, a state with every tracker and slot free can be reached
+   * - deadlock
+     - both
+     - rumur stuttering check. Quiescent states are not flagged, because the LLCs can always
+       request, store or evict and the pipeline can always clock
+
+Counterexample switches
+-----------------------
+
+Each switch is a constant at the top of its model file. The checked protocol has every switch at
+the value shown, and ``run.sh`` flips one switch at a time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - switch
+     - checked value
+     - flipped behavior
+     - expected error
+   * - ``LLC_LINE_ORDER``
+     - true
+     - LLC responses of one line may be accepted out of order
+     - stale fill or stale copy
+   * - ``GIVEN_MARK``
+     - true
+     - a writeback tracker gives its data to every snoop
+     - stale fill or copy, or two dirty snoop responses
+   * - ``HOME_WRITES_DIRTY``
+     - true
+     - the home grants M for a RdOwn that met dirty data and does not write memory
+     - stale fill or stale copy
+   * - ``FLUSH_AFTER_READS``
+     - true
+     - the leave flush starts while a read tracker has not looked up
+     - departed socket holds a line
+   * - ``PEER_ANSWERS_INIT``
+     - true
+     - a port that is up takes the initialization flit of a reset peer and sends none back
+     - drain
+   * - ``WB_REGION_PRESENT``
+     - true
+     - the region-present bit ignores writeback trackers
+     - snoop set misses a holder
+   * - ``SEARCH_IN_P1``
+     - false
+     - pinned-way and slot searches run in P1
+     - pinned entry lost, or inclusion
+   * - ``MARK_IN_P1``
+     - false
+     - a snoop marks trackers in its P1
+     - read neither snooped nor marked, or lookup misses a holder
+   * - ``NO_WAKE_IN_FLIGHT``
+     - false
+     - wake events are not compared with the ops in P0 to P3
+     - parked read with no wake-up
+
+Protocol rules
+--------------
+
+The models needed the following rules, which the specification must state.
+
+#. LLC responses to snoops and BackInv for one line are accepted in the order that they were
+   sent, and the writeback trackers are checked for that line's dirty data in the cycle that the
+   response is accepted.
+#. The region-present bit of a snoop response is also 1 while a writeback tracker holds a line
+   of the region, whether it came from WbDirty or from a back-invalidation.
+#. The LLC does not evict a line while its own read for that line (an upgrade from S) is
+   outstanding, because the EvictClean would clear the presence bit that the fill needs.
+#. Between the lookup of a SnpInv, which clears the presence bit, and the LLC's response, the
+   LLC may hold the line with no presence bit. An EvictClean or WbDirty in that window finds no
+   record and changes nothing.
+#. A leaving socket reports Departed only when no LLC snoop or BackInv is outstanding on
+   ``llc_snp``. A SnpInv clears the presence bit at lookup, so the leave flush can pass the
+   filter while the LLC still holds the line that the SnpInv will remove.
+#. An EvictClean that is still in the pipeline when the slot holding its region frees finds no
+   record and changes nothing. The slot's BackInv has already found the line gone.
+#. A snoop to a region held by a slot is answered from the slot's presence bits with
+   region-present 1. It records no sharer and never changes the slot.
+#. A probe merge is skipped when the entry no longer holds the region. Otherwise it leaves the
+   region Shared when any sharer bit is set and Private when none is, whatever the state before.
+#. A replayed request snoops every other member socket at the time it is re-sent. The replay
+   clears the mark and keeps the record of observed snoops for the merge.
+#. A replayed request can reach the home before the CompAck of its dropped completion, because
+   the two are in different classes. It waits at the blocked line like any other request.
+#. For RdShared the home grants S when any snooped socket answered with a state other than I,
+   and E otherwise. RdOwn is always granted E.
+#. An op leaves P0 only while the rows in the write buffer, P3's registered result and the ops
+   in P1 to P3 number fewer than four, so the buffer can never overflow.
+#. A retirement or slot release in the cycle that a read is in P0 to P3 counts as seen by that
+   read, which then re-enters instead of parking.
+#. A slot release wakes every parked read, and a retirement wakes the parked reads of its set.
+#. A victim tie between ways of equal presence count is broken by the lowest way in the model.
+   The rotating tie-break of the RTL is one of the allowed choices.
+
+What the models leave out
+-------------------------
+
+The message model was cut to shorten its run. Every cut is listed here.
+
+* Only the traffic in the table under Message model is offered. Socket 2 never stores or sends
+  RdOwn, socket 1 never reads region 1, region 1 is never written and only line 0 of region 0
+  is written.
+* One read tracker and one writeback tracker per socket, and at most two read trackers busy in
+  the whole system at a time.
+* The filter of each socket is one set of one way, so the two regions always compete for it.
+* Only socket 1 switches the filter enable. The epoch bit is not held. A switch is allowed only
+  while the socket's read tracker has not looked up, which is the drained condition for one
+  tracker.
+* The home sends its completion in the step that takes the last snoop response, and memory
+  writes complete in the step that issues them, so the write acknowledge is not modeled.
+* The departure sweep of the single entry runs in the step that removes the socket from the
+  member mask.
+* Link queues hold two messages, and an overflow is an error.
+* Credits are modeled only for REQ from socket 2 after its lone reset, as one bit per home.
+* The 256-cycle re-entry of a parked read is a rule that may fire at any time.
+* The victim buffer of the LLC and the held snoop response of a presented WbDirty are not
+  modeled, because evictions are accepted in the same step as they are made.
+
+The pipeline model leaves out probe merges, SnpInv presence clearing, sweeps, the mode and epoch
+carried from P0, and the 256-cycle timeout (so that a lost wake-up shows as an error). It has one
+set, so the second set and the ops that pass between sets are not exercised, and only the newest
+row of the write buffer is kept, which is the only one a read of that set can see. At most one
+snoop and one EvictClean are in P0 to P3 at a time.
+
+Results
+-------
+
+The table gives the results as measured by ``make model``, one core per run, on a shared 8-core
+machine whose load stayed above 25 runnable jobs. The pipeline runs were made with the last
+version of ``aeg_pipe.m``, except ``SEARCH_IN_P1``, which ran before sharer bits were dropped from
+Unknown entries. That change only removes state that no rule reads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - states
+     - time
+     - verdict
+   * - ``aeg_msg.m``
+     - more than 2,680,000 (not finished)
+     - 300 s limit
+     - no error in the explored part, not a proof
+   * - ``aeg_pipe.m``
+     - more than 5,350,000 (not finished)
+     - 290 s limit
+     - no error in the explored part, not a proof
+   * - ``FLUSH_AFTER_READS`` false
+     - 76,817
+     - 9 s
+     - MC-4 found
+   * - ``SEARCH_IN_P1`` true
+     - 2,306,027
+     - 136 s
+     - MC-6 found (pinned entry kept)
+   * - ``LLC_LINE_ORDER``, ``GIVEN_MARK`` false
+     - more than 2,680,000 each
+     - 300 s limit
+     - not found
+   * - ``HOME_WRITES_DIRTY``, ``PEER_ANSWERS_INIT`` false
+     - more than 1,800,000 each
+     - 300 s limit
+     - not found
+   * - ``WB_REGION_PRESENT`` false
+     - more than 1,340,000
+     - 280 s limit
+     - not found
+   * - ``MARK_IN_P1``, ``NO_WAKE_IN_FLIGHT`` true
+     - more than 3,590,000 each
+     - 280 s limit
+     - not found
+
+Neither checked model explores its whole state space inside the time limit, so ``make model``
+fails. Both models still hold too much concurrency for a full search on one loaded core. In the
+message model two reads, three writeback trackers and three slots progress independently, and in
+the pipeline model a read, an eviction and a snoop can enter P0 in any clock while fills,
+retirements and the slot release fire between any two clocks. The next cuts are a message model
+with one read in flight beside the back-invalidation and leave flows, kept apart from one of two
+racing reads without them, and a pipeline model with a single tracker besides the one that pins.
+
+Counterexamples
+---------------
+
+Each scenario names sockets A, B and C, lines Y and Z of one region R, and the filter states of
+the sockets involved. The testbench must hold every step until the one before has completed.
+
+MC-4 and MC-6 were found by the models. The others are the scenarios that the switches are built
+to expose. Their runs did not reach an error inside the time limit, so they are unconfirmed and
+are given from the design review and the protocol rules above. MC-7 cannot be found by the
+pipeline model as it stands, because without probe merges no entry leaves Unknown, so every
+lookup snoops the remote socket. A merge op must be added to the model before MC-7 can be
+confirmed.
+
+MC-1 (``LLC_LINE_ORDER``, unconfirmed). Snoop and BackInv for one line answered out of order.
+
+#. Socket A holds Y in M, and its filter entry for R is moved to a back-invalidation slot.
+#. The slot sends BackInv for Y to the LLC.
+#. Before its response is accepted, a SnpShared for Y from B's RdShared reaches A and is sent
+   to the LLC behind the BackInv.
+#. The LLC answers the BackInv with dirty data and the snoop with I.
+#. The testbench returns the snoop response first. The bridge must still answer the home with
+   Y's dirty data. B's fill must carry the last value of Y.
+
+MC-2 (``GIVEN_MARK``, unconfirmed). Writeback data given twice.
+
+#. A holds Y in M with value v1, evicts it (WbDirty), and the home holds the WbGo back.
+#. B sends RdOwn Y. The snoop takes v1 from A's writeback tracker. B stores v2 and keeps Y.
+#. C sends RdShared Y. The snoop to A must find no data, and B supplies v2.
+#. The home sends WbGo to A. A's WbData must be cancelled, and memory must not return to v1.
+
+MC-3 (``HOME_WRITES_DIRTY``, unconfirmed). Replay drops the only dirty copy.
+
+#. A's entry for R is Shared with B, and A sends RdOwn Y snooping B. B holds Y in M.
+#. C sends RdShared Z in R. Its snoop reaches A while A's RdOwn is outstanding and marks it.
+#. The home serves A's RdOwn and takes Y dirty from B. It must write Y to memory and grant E.
+#. A drops the completion, sends CompAck and replays. Its new fill must carry B's value.
+
+MC-4 (``FLUSH_AFTER_READS``, found). Leave flush ahead of a read.
+
+#. Socket C (homing no memory) accepts RdShared Y. Its tracker has not yet looked up.
+#. C applies a leave. Its flush runs at once and finds the filter empty.
+#. C's read looks up, allocates R as Unknown and snoops A and B. The fill installs Y in S.
+#. The probe merge runs and every tracker of C retires. C reports Departed while its LLC
+   holds Y. The testbench must see C's Departed only after its LLC is empty.
+
+MC-5 (``PEER_ANSWERS_INIT``, unconfirmed). Lone reset without credits.
+
+#. C leaves and reports Departed. A and B remove C and finish their departure sweeps.
+#. C is reset alone. Its ports send initialization flits to A and B.
+#. Each of A and B must answer with an initialization flit of its own.
+#. C joins and sends RdShared to a line homed at A. The request must complete.
+
+MC-6 (``SEARCH_IN_P1``, found). Pin search in P1 misses the pin of the op ahead.
+
+#. The set holds region X with its line present in way 1, and region W with no line present in
+   way 0.
+#. A read miss to region Y replaces W in way 0 in its P3 and pins way 0.
+#. A read miss to region W follows two cycles behind. With the search in P1, its search runs
+   before Y's P3 and finds no pinned way.
+#. In W's P3 both ways hold a present line, and the tie goes to way 0. Y's entry moves to the
+   slot while Y's read is outstanding.
+#. The testbench must see Y's entry kept, and W's read choose way 1 or retry.
+
+MC-7 (``MARK_IN_P1``, unconfirmed, not reachable in the model). Mark ahead of the snoop's own lookup.
+
+#. R is Private at A, and A's RdShared Y is in P2.
+#. A snoop for Z in R from C is in P1 and, with the early mark, marks nothing.
+#. A's read reads Private in P3 and goes unsnooped. The snoop's P3 then records C.
+#. The home serves C, then A. Both must not end in E. The correct pipeline marks A in the
+   snoop's P3 and replays it.
+
+MC-8 (``NO_WAKE_IN_FLIGHT``, unconfirmed). Lost wake-up.
+
+#. The set's other way holds a region with a present line while the slot is busy.
+#. A read miss to the set is in P3 when the slot frees. P3 sees the busy slot in its P2 search.
+#. Without the in-flight compare the read parks and no later event in the set wakes it. The
+   testbench must see the read re-enter without waiting for the 256-cycle timeout.
+
+MC-9 (``WB_REGION_PRESENT``, unconfirmed). Region-present bit blind to writeback data.
+
+#. A holds Y of R in M and evicts it. Its writeback tracker waits for WbGo, and A's LLC holds
+   no other line of R.
+#. B sends RdShared Z in R snooping A. A answers region-present 0.
+#. B's probe merge clears A's sharer bit and R becomes Private at B.
+#. B sends RdOwn Y unsnooped while A's tracker still holds the dirty data. The home must see
+   A in the snoop set.
+
+Design review coverage
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - finding
+     - model
+     - coverage
+   * - DR-01
+     - message
+     - ``HOME_WRITES_DIRTY``, MC-3 (unconfirmed)
+   * - DR-02
+     - message
+     - ``GIVEN_MARK``, MC-2 (unconfirmed)
+   * - DR-03
+     - pipeline
+     - same-set stall, P2 searches, ``SEARCH_IN_P1``, MC-6 (found)
+   * - DR-04
+     - pipeline
+     - ``MARK_IN_P1``, MC-7 (unconfirmed, needs probe merges in the model)
+   * - DR-05
+     - pipeline
+     - ``NO_WAKE_IN_FLIGHT``, MC-8 (unconfirmed), with the timeout left out
+   * - DR-08
+     - message
+     - ``FLUSH_AFTER_READS``, MC-4 (found), and the Departed rule for outstanding LLC snoops
+   * - DR-09
+     - message
+     - ``PEER_ANSWERS_INIT``, MC-5 (unconfirmed), credits as one bit per port and home
