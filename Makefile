@@ -14,11 +14,11 @@ SIM_SCRIPT := $(SIM_TEAM)
 endif
 TESTS ?= dv/tests/tests.txt
 
-.PHONY: all ci lint test elab model latency clean synth
+.PHONY: all ci lint test elab mutants model latency clean synth
 
 all: ci
 
-ci: lint test elab
+ci: lint test elab mutants
 
 # lint of the shipped design and of its bound checkers
 lint:
@@ -33,6 +33,10 @@ test:
 # one test at a time: make run BENCH=top T=random_2s S=1
 run:
 	$(SIM_SCRIPT) $(BENCH) $(T) $(S)
+
+# one-line rtl faults, each run against the test that must catch it
+mutants:
+	dv/mutants/run.sh $(SIM_SCRIPT)
 
 # synthesis lint
 elab:

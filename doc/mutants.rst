@@ -1,0 +1,96 @@
+Mutants
+=======
+
+Thirty one-line faults are planted in copies of the RTL to measure whether the
+tests would notice a real slip. The faults are deliberate test bugs. Each is
+applied to a copy of the tree by ``dv/mutants/run.sh`` and never through a
+switch in the design.
+
+``dv/mutants/draw.sh`` drew the lines once with ``shuf`` over the units'
+RTL files (checkers, wrappers and declarations excluded), half of them from
+control lines (valid, ready, state, busy, credit, conditions) and half from the
+rest, and picked each fault from a fixed list of operators (``==`` and ``!=``
+swapped, ``&&`` and ``||`` swapped, ``&`` and ``|`` swapped, ``+ 1`` and
+``- 1`` swapped, a constant bit inverted, ``<`` made ``<=``, ``>`` made
+``>=``, a negation dropped, an inversion added). The table
+``dv/mutants/mutants.tsv`` holds the unit, file, line, kind, old text, new
+text, the test that catches the fault and what is expected of it. A row leaves
+the table only if it does not build or its line is gone, and later draws only
+add rows. The runner finds each line by its text, nearest to the recorded
+number, so edits elsewhere in a file do not move a fault.
+
+``make mutants`` runs every row whose fault is caught against its test. A
+fault counts as caught when the test reports FAIL or an assertion fires. A
+build error or a wall-clock time-out is not a catch.
+
+Survivors
+---------
+
+Twelve faults survive the tests as they stand. Each is either a gap in the
+tests, listed here and in the known issues of the README, or equivalent.
+
+.. list-table:: Surviving faults
+   :header-rows: 1
+   :widths: 6 8 40 46
+
+   * - Id
+     - Unit
+     - Fault
+     - Assessment
+   * - 1
+     - aeg_rse
+     - The allocated way seen by the tie-break pointer is always 7
+     - Gap. The replacement pointer stops rotating. No test checks the
+       rotating tie-break.
+   * - 5
+     - aeg_rqt
+     - Line search at acceptance matches every other tracker
+     - Gap. Every request waits for all older ones, so the random test runs
+       17 times longer but stays correct. Only a throughput measurement would
+       see it.
+   * - 6
+     - aeg_rqt
+     - A one-hot decode is built two bits wider before truncation
+     - Equivalent by inspection (the extra bits are zero and are cut off). No
+       equivalence proof has been run to the end yet.
+   * - 7
+     - aeg_lnk
+     - The link error code is all ones while no error is reported
+     - Equivalent at the top by inspection (the code is read only with its
+       valid). Not proved.
+   * - 8
+     - aeg_lnk
+     - The error source taken is all ones while no error is pending
+     - Gap. No test injects link errors.
+   * - 9
+     - aeg_rqt
+     - The writeback line buffer is read for every CompAck as well
+     - Gap. The tests pass with it. Its effect has not been analysed.
+   * - 10
+     - aeg_biv
+     - The sweep walk steps by zero
+     - Gap. No test runs a sweep at the top level.
+   * - 12
+     - aeg_biv
+     - The sweep revisit count never decreases
+     - Gap. No test runs a sweep at the top level.
+   * - 19
+     - aeg_rqt
+     - A new read tracker counts as looked up before its lookup
+     - Gap. From the tracker code, it should cause extra replays and keep
+       presence bits longer. No test checks that a read which looks up after
+       a snoop is not replayed.
+   * - 20
+     - aeg_snp
+     - A writeback search that finds its port busy is never parked
+     - Gap. The search port is never busy in the tests.
+   * - 22
+     - aeg_hom
+     - A memory write of writeback tracker 48 also marks read tracker 48
+     - Equivalent by inspection (read trackers are 0 to 47, so the write is
+       out of range and changes nothing). Not proved.
+   * - 24
+     - aeg_rqt
+     - The request op channel leaves reset valid
+     - Gap. The tests pass with it. No check forbids an op before
+       initialization.
