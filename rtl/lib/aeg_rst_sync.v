@@ -4,7 +4,11 @@ module aeg_rst_sync (
     output wire rst_n_out
 );
 
+  // the last stage is the reset of the whole block, which lint reads as an
+  // asynchronous use of a synchronously loaded flop
+  /* verilator lint_off SYNCASYNCNET */
   reg [1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always @(posedge clk or negedge rst_n_in) begin
     if (!rst_n_in) begin

@@ -1,0 +1,97 @@
+# Aegirine-SF
+
+Aegirine-SF is a region-granular, inclusive snoop filter and coherence bridge
+for a two-to-four-socket packet processor. One bridge sits in each socket
+between the last-level cache (LLC), the memory homed on that socket and up to
+three 256-bit links to the other sockets. Its filter tracks 8,192 regions of
+4 KB (32 MB of locally cached address space). Misses to regions that no other
+socket holds go to their home socket with no snoops, and the others snoop only
+the sockets named in the region's sharer vector.
+
+```
+                 llc_req  llc_wb  llc_rsp        llc_snp  llc_snp_rsp
+                    |       |       ^               ^         |
+                    v       v       |               |         v
+              +---------------------------+   +-----------------------+
+              | aeg_rqt                   |   | aeg_snp               |
+              | 96 requester trackers,    |<--| 48 snoop trackers     |
+              | line/region CAMs, replay, |   +-----------------------+
+              | line buffers              |     ^   ^        |  BackInv
+              +---------------------------+     |   |        v
+                 | ops   ^ results,pins         |   |   +-------------+
+                 v       |                      |   +---| aeg_biv     |
+              +---------------------------+     |       | 4 slots,    |
+  APB4 -->    | aeg_rfa + aeg_rse         |-----+------>| sweeps      |
+  aeg_cfg --> | 4 banks x 256 sets x 8    |  result bus +-------------+
+  (modes,     | ways, P0-P3, write bufs   |
+   epoch,irq) +---------------------------+
+                 requests, acks | ^ fills, WbGo       snoops | ^ responses
+                                v |                          v |
+              +-------------------------------------------------------+
+              | aeg_lnk: message switch, local loopback, credits,     |
+              | flit packing and unpacking                            |
+              +-------------------------------------------------------+
+                   ^ |            lnk_tx[3] / lnk_rx[3]            ^ |
+                   | v                                             | v
+              +---------------------------+
+              | aeg_hom: 48 read + 16     |--> mem_req
+              | writeback home trackers,  |<-- mem_rsp
+              | blocked-line table        |
+              +---------------------------+
+```
+
+## Features
+
+- Filter of 4 banks, 256 sets and 8 ways, built from single-port 256x256
+  macros, with a four-stage read-modify-write pipeline, one op per clock,
+  per-bank write buffers with forwarding and a same-set wait.
+- Region states Invalid, Unknown, Shared and Private, 64 line-presence bits
+  and a 3-bit remote-sharer vector per entry. Private is relearned from the
+  region-present bits of snoop responses.
+- 96 requester trackers with per-line and per-region CAMs, replay of a request
+  that observes a snoop of its region while unsnooped, epoch tags, Retry with
+  parking and wake-up.
+- Home serializer with 48 read and 16 writeback trackers, per-line blocking,
+  a 64-entry blocked-line table, and dirty data always written to memory.
+- Snoop responder that answers absent lines without the LLC, and a
+  back-invalidation engine with 4 slots of 64 lines for inclusive victims and
+  sweeps.
+- Link layer with REQ, SNP, RSP and DAT classes, per-class credits for each
+  remote socket and 256-bit flits carrying up to three messages.
+- APB4 registers with a home map, shadow and active modes applied at an epoch
+  boundary, error capture and an interrupt. A C register header is in
+  `sw/aeg_regs.h`.
+
+The specification is `doc/interface.rst`. The design review table is in
+`doc/design_review.rst`, the protocol models are described in
+`doc/protocol_model.rst`, and the testbenches in `doc/verification.rst` and
+`doc/verification_units.rst`.
+
+## Building and testing
+
+```
+make lint test elab mutants
+```
+
+This is the command that CI runs. `make lint` runs Verilator `-Wall` and slang
+on the design, `make test` runs every test of `dv/tests/tests.txt` on its fixed
+seed, `make elab` runs the synthesis lint, and `make mutants` runs the planted
+one-line faults of `dv/mutants/mutants.tsv` that the tests catch
+(`doc/mutants.rst`). `make model` runs the protocol
+models and `make synth` the full-size synthesis, both outside CI. `make test SIM=verilator`
+runs the tests under Verilator instead of the team simulator. The team's
+tools, and which step each one runs, are listed in `tools/README.rst`.
+
+## Measured results
+
+| Target | Specification | Measured | Make target |
+|---|---|---|---|
+| Local Private miss, `llc_req` handshake to `mem_req` valid | at most 6 cycles | see below | `make latency` |
+| Lookups per clock, 70% requests and 30% snoops, four sockets | at least 0.85 | not measured yet | none yet |
+| Filtered snoops as a share of broadcast snoops, packet workload | at most 15% | not measured yet | none yet |
+| Longest acceptance stop at a mode change | at most 32 cycles | not measured yet | none yet |
+
+## Known issues
+
+See the list below. A test that fails is listed here with its reason and
+stays in the test list, marked as a known failure.
