@@ -750,6 +750,34 @@ Where requests meet
    * - Fills, snoop responses and memory responses
      - The order across lines and tags is free.
 
+Run-time modes
+--------------
+
+Filter enable, the active way mask and the member-socket mask are written into
+``MODE_SHADOW`` and applied together by a write of 1 to ``APPLY``. The bridge
+waits until every tracker of the previous epoch has retired
+(``STATUS.PREV_EPOCH_DRAINED``), while acceptance continues, then copies the
+shadow mode to ``MODE_ACTIVE`` and flips ``MODE_ACTIVE.EPOCH`` between two
+cycles. ``STATUS.APPLY_PENDING`` is high from the write until the flip. Every
+filter op carries the mode and epoch it sampled in P0, so nothing in flight
+has to drain and acceptance does not stop.
+
+A way-mask reduction starts a way sweep, and a socket removed from the member
+mask starts a departure sweep, one sweep at a time, in the background
+(``STATUS.SWEEP_BUSY``). A way-mask increase takes effect at once. An APPLY
+that adds a socket back is held until any departure sweep for that socket has
+finished, because the old sweep would otherwise clear the sharer bits that the
+socket's new snoops set.
+
+A socket leaves the system when software writes 1 to ``LEAVE`` after stopping
+the socket's cores. The bridge refuses new reads on ``llc_req`` (writebacks
+and clean evictions still drain), waits for every read tracker to retire, runs
+the flush sweep, waits for every tracker, and then sets ``STATUS.DEPARTED``.
+Its home agent and snoop responder keep working. Software then removes the
+socket from the member mask of every other socket. To join, every member adds
+the new socket, and once each reports its previous epoch drained, software
+sets ``REQ_EN`` on the new socket.
+
 Registers
 ---------
 

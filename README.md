@@ -86,12 +86,37 @@ tools, and which step each one runs, are listed in `tools/README.rst`.
 
 | Target | Specification | Measured | Make target |
 |---|---|---|---|
-| Local Private miss, `llc_req` handshake to `mem_req` valid | at most 6 cycles | see below | `make latency` |
+| Local Private miss, `llc_req` handshake to `mem_req` valid | at most 6 cycles | 6 cycles | `make latency` |
 | Lookups per clock, 70% requests and 30% snoops, four sockets | at least 0.85 | not measured yet | none yet |
 | Filtered snoops as a share of broadcast snoops, packet workload | at most 15% | not measured yet | none yet |
 | Longest acceptance stop at a mode change | at most 32 cycles | not measured yet | none yet |
+| Clock, ASAP7 slow corner | 600 MHz (1,667 ps) | missed, worst setup slack -887 ps | `make synth` |
 
 ## Known issues
 
-See the list below. A test that fails is listed here with its reason and
-stays in the test list, marked as a known failure.
+- Timing: `make synth` misses the 600 MHz clock at the slow corner, worst
+  setup slack -887 ps (477,078 cells). The worst paths run from the LLC snoop
+  response through the back-invalidation decode into the requester trackers,
+  from the home map through the requester's direct request path into the home
+  trackers, through the filter's replacement ranking, and through the link
+  transmit credit logic.
+- The protocol models do not finish within the five-minute limit, so
+  `make model` fails and proves nothing yet. Two counterexamples are
+  confirmed (`doc/protocol_model.rst`).
+- The throughput, snoop-ratio and mode-change targets have no measurement
+  yet. The event counters are not built, so the counter region answers with
+  PSLVERR.
+- Run-time modes (filter enable, way-mask changes, leave and join), link error
+  injection and the lone reset of one socket have no top-level test yet.
+- A stream of new hits can keep every active way of a set pinned and starve a
+  parked read or a way sweep (review case SR-4). The rule that would prevent
+  it is not built.
+- A response for a tracker that is not waiting for it is dropped by the home
+  and the requester without setting `ERR_STATUS.UNEXPECTED`, because neither
+  unit reports errors yet.
+- A leaving socket reports Departed without waiting for outstanding LLC
+  snoops and BackInvs, which the specification requires.
+- The requester's request channel is one queue for every home, so a request
+  to a home without credits holds back requests to other homes.
+- Twelve of the thirty planted faults survive the tests (`doc/mutants.rst`),
+  which shows gaps in the tests.
