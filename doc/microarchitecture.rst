@@ -1,0 +1,97 @@
+Microarchitecture
+=================
+
+This document records how each unit implements the interface specification,
+where the implementation makes a choice that the specification leaves open.
+The unit interfaces themselves are specified in the interface document.
+
+Requester trackers (aeg_rqt)
+----------------------------
+
+The 96 trackers are one state machine each (``aeg_rqt_trk``), with their line
+and region compares gathered in ``aeg_rqt_cam``. The pool keeps 8 trackers for
+``llc_wb`` and 4 for back-invalidation as guaranteed minimums, counted against
+what each class already holds, so reads stop at 84 outstanding while no
+writeback is in flight.
+
+Line order is kept by a 96 by 96 matrix (``aeg_rqt_dep``) of older trackers of
+the same line, written in the cycle after acceptance and cleared as trackers
+retire. A tracker enters the filter pipeline only when its row is empty. A new
+read bids on ``rqt_req_op`` in the cycle after acceptance and is cancelled in
+P1 when its row turns out not to be empty.
+
+The requester keeps two line buffers of 128 by 512 bits instead of one,
+because CompData and a dirty back-invalidation response can both arrive in
+every cycle and neither can be held back. The fill buffer is written by
+CompData and read by fills. The writeback buffer is written by
+back-invalidation responses and by ``llc_wb``, and its read port is shared by
+WbData and writeback-search answers with alternating priority. When an
+``llc_wb`` write meets a back-invalidation write, the ``llc_wb`` data waits in
+a holding register and ``llc_wb_ready`` drops for one cycle.
+
+A read retires at its merge result, or at the CompAck handshake when no merge
+is needed, and pulses ``rqt_wake_*`` in the next cycle. A parked read
+re-enters after 128 to 256 cycles from a shared tick when no wake event
+arrives. A mark and a CompData in the same cycle drop the completion and
+replay the request. The writeback search also finds a tracker after WbGo if
+its data has not been given, and the WbData is then sent cancelled.
+
+Filter array and pipeline (aeg_rfa, aeg_rse)
+--------------------------------------------
+
+Each bank has a four-entry write buffer of full rows, merged per set, so a set
+has at most one entry. A bank counts as full when its entries plus its ops in
+P1 to P3 reach four, and the arbiter then holds ops to that bank. The
+starvation guard marks a source urgent after 6 cycles of waiting and serves
+the oldest urgent source first, which keeps every grant within 16 cycles.
+Replacement ranks the ways by an exact presence count. A slot given to a
+victim is held as taken for three cycles, until ``biv_free_mask`` shows it
+busy. On an allocation the replacement pointer moves to the way after the one
+allocated.
+
+Home serializer (aeg_hom)
+-------------------------
+
+One read and one writeback can be taken per cycle. A read takes its
+blocked-line entry when it arrives, and that entry is its place in the line's
+queue. A tracker whose previous memory write is still waiting for its
+acknowledge keeps its memory tag busy, so its next read waits for the
+acknowledge, and allocation prefers trackers with no tag outstanding.
+``mem_rsp_ready`` drops for one cycle while a SnpData or WbData line is
+written into the line buffer, which has one write port. A read and a
+writeback of one line offered in the same cycle are ordered read first.
+
+Snoop responder and back-invalidation (aeg_snp, aeg_biv)
+--------------------------------------------------------
+
+Snoop trackers issue their filter ops in the order they were taken. A
+writeback search that cannot be issued in its cycle waits in a holding
+register. Dirty data from the LLC or from a writeback tracker is kept in a
+64-row buffer until the response leaves. The LLC snoop port alternates
+between snoops and BackInvs when both wait.
+
+A back-invalidation slot reserves writeback trackers and sends BackInvs as two
+decoupled steps, each one per cycle and round-robin over the slots, lowest
+line first, so a busy LLC port never stalls reservations. A sweep that meets a
+set with work left puts it into a 16-entry revisit queue and retries it after
+at least 32 cycles. Sweep starts that arrive while a sweep runs are queued.
+
+Link layer (aeg_lnk)
+--------------------
+
+Each transmit port stages messages per class (4 reads, 4 writebacks, 4
+snoops, 8 responses, 4 data messages) and fills a header with up to three of
+them, choosing classes in an order that rotates after each header. Credit
+returns ride on every header, and a credit-only header is sent whenever
+returns wait and no message can go. Each receive port unpacks one header flit
+per cycle into the credited queues and into two four-entry response queues,
+one for the home and one for the requester. Local and remote responses join
+the unit channels through a round-robin merge with one register.
+
+Configuration (aeg_cfg)
+-----------------------
+
+The member mask follows the ``socket_present`` strap until the first clock
+after reset. Sweep starts are issued one at a time, at least three cycles
+apart and only while no sweep is busy. Writing 0 to ``LEAVE`` cancels a leave
+that has not finished.
