@@ -1,0 +1,164 @@
+Design review
+=============
+
+The plan of the bridge was reviewed before design work by reviewers who had no
+part in it. They worked concrete cases through the plan and reported only the
+faults they could show. A second reading of the plan against the requirements
+found five more cases (SR-1 to SR-5). Every fix below is part of the
+specification. The last column names the test or model run that covers the
+case, or says plainly that none does yet.
+
+Tests are named as bench/test (``make test`` runs them, list in
+``dv/tests/tests.txt``). Model runs are those of ``make model``
+(see the protocol model document).
+
+.. list-table:: Findings
+   :header-rows: 1
+   :widths: 6 34 10 28 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-01
+     - A replayed RdOwn drops its completion, which held the only copy of
+       a dirty line returned by a snoop. The home had not written it, so the
+       replay reads stale memory.
+     - data corruption
+     - The home writes every dirty snoop response to memory before the line
+       is released, and grants E, never M.
+     - top/random_2s (replays and dirty snoops together), hom unit bench;
+       message model switch MC-3
+   * - DR-02
+     - A writeback tracker waiting for WbGo gives its dirty data to two
+       snoops in turn, so a stale copy reaches the second requester.
+     - data corruption
+     - The first snoop takes the data and marks the tracker given. Later
+       snoops get none, and the WbData is sent cancelled. The home asserts
+       at most one dirty response per request.
+     - top/random_2s (cancelled WbData counted), home checker; message model
+       switch MC-2
+   * - DR-03
+     - A same-set op in the next cycle misses the previous op's pin, slot
+       allocation and contents, so a pinned entry can be evicted.
+     - inclusion broken, then data corruption
+     - An op to the same set as the op directly ahead waits one cycle in P0,
+       and all forwarding comes from registered state.
+     - rfa/same_set tests of the filter unit bench; pipeline model switch MC-6
+   * - DR-04
+     - The replay mark was taken before the snoop's own lookup, so a read in
+       P2 reads Private, goes unsnooped, and two sockets hold the line in E.
+     - data corruption
+     - The mark is taken from the snoop's own result, so pipeline order
+       decides the race.
+     - top/random_2s (replays counted and checked); pipeline model switch
+       MC-7
+   * - DR-05
+     - The only pinning tracker of a set retires while a miss is in flight.
+       The miss then parks and no later event wakes it.
+     - deadlock
+     - Wake events are compared with the ops in P0 to P3, and a parked
+       tracker re-enters after 256 cycles.
+     - rfa/wake test of the filter unit bench; pipeline model switch MC-8
+   * - DR-06
+     - Five dirty BackInv responses with four writeback trackers kept. The
+       fifth cannot be accepted and blocks the snoop responses behind it.
+     - deadlock
+     - A BackInv is sent only when a writeback tracker is reserved for its
+       line, and LLC responses are tagged and may return in any order.
+     - top/victim_backinv, top/random_2s
+   * - DR-07
+     - The mode change waited for an empty pipeline after stopping
+       ``llc_req``, which lasted well past 32 cycles.
+     - budget miss
+     - Every op carries the mode and epoch sampled at P0, and the switch
+       flips between two cycles with no stop.
+     - no test yet, the mode-change measurement is not built
+   * - DR-08
+     - A leave flush misses a region allocated behind it by a read accepted
+       before the leave, so the socket reports Departed while holding a line.
+     - data corruption
+     - The flush starts only after every read tracker of the leaving socket
+       has retired.
+     - message model switch MC-4; no simulation test yet
+   * - DR-09
+     - A socket reset alone never gets credits back, because its peer never
+       answers the initialization flit.
+     - deadlock
+     - A port that is up and receives an initialization flit answers with
+       one of its own.
+     - message model switch MC-5; no simulation test yet
+   * - DR-10
+     - Home trackers and credits sized by the round trip instead of the
+       credit loop carry half the reads that 0.85 lookups per clock need.
+     - target miss
+     - Credits are queue slots sized by the credit loop (16 read, 8
+       writeback, 16 snoop per remote socket) and trackers are shared pools
+       behind the queues.
+     - no test yet, the throughput measurement is not built
+   * - DR-11
+     - The latency walk left out P0 and came to 7 cycles.
+     - target miss
+     - A new request bids in P0 in the cycle after acceptance beside its line
+       search, and is cancelled if an older tracker of its line turns up.
+     - top/latency
+   * - DR-12
+     - A leave stops the leaving socket's reads far longer than 32 cycles.
+     - budget miss
+     - Software stops the leaving socket's cores first. The 32-cycle limit
+       applies to the sockets that keep running.
+     - no test yet
+   * - DR-13
+     - An entry with a valid bit is 96 bits and fills the 768-bit row.
+     - minor
+     - Invalid is a region state, so an entry is 95 bits and a row has 8
+       spare bits, which hold the replacement pointer.
+     - rfa unit bench (final filter contents compared entry by entry)
+   * - DR-14
+     - Two-entry write buffers stall about 4.5% of cycles at one op per
+       clock.
+     - minor
+     - Four-entry write buffers.
+     - rfa/random (write buffers never overflow, checked by assertion);
+       no throughput figure yet
+   * - SR-1
+     - A snoop to a line whose BackInv is outstanding is answered I before
+       the BackInv response with the dirty data, so the home grants the
+       stale memory copy.
+     - data corruption
+     - The LLC returns responses for one line in the order the snoops and
+       BackInvs were sent (LLC port rules). The LLC model reorders only
+       across lines.
+     - top/random_2s with the LLC model's per-line order; message model
+       switch MC-1
+   * - SR-2
+     - A home read tracker is freed while its memory write is still waiting
+       for ``mem_req``. A new request reuses the line buffer row, and the
+       write stores another line's data.
+     - data corruption
+     - A read tracker and its row free only when the completion has been
+       sent and the memory write has been accepted.
+     - hom unit bench (memory write stalled while completions go out)
+   * - SR-3
+     - A pin or slot search in P1 misses the result of a same-set op two
+       cycles ahead.
+     - data corruption
+     - The pin, busy and slot searches run in P2, the free-slot check in P3,
+       and the filter adds the op on the result bus to its P2 answers.
+     - rfa unit bench (miss behind a hit, snoop behind an evicting miss);
+       pipeline model switch MC-6
+   * - SR-4
+     - Hits by a stream of new reads keep the only active way of a set
+       pinned, so a parked read or a way sweep never finishes.
+     - starvation
+     - Not fixed. The rule that new local reads to such a set wait until the
+       oldest waiter is served is not built.
+     - no test yet (listed as a known issue)
+   * - SR-5
+     - A departure sweep still running when its socket rejoins erases the
+       sharer bits that the socket's new snoops set.
+     - data corruption
+     - An APPLY that adds a socket back is held until any departure sweep
+       for that socket has finished. Request acceptance continues.
+     - no test yet, the join and leave tests are not built
