@@ -1,6 +1,7 @@
 SHELL := /bin/bash
 BUILD ?= build
-export BUILD := $(abspath $(BUILD))
+override BUILD := $(abspath $(BUILD))
+export BUILD
 
 include tools/tools.mk
 

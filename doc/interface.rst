@@ -882,8 +882,9 @@ them. Filter ops and link messages use the fixed records below.
      - 96 requester trackers, line and region CAMs, replay, epoch tags,
        pinned-way search, writeback trackers, requester line buffer
    * - ``aeg_rfa``
-     - filter banks, op arbiter, pipeline P0 to P3 with same-set wait and
-       write-buffer forwarding, replacement, initialization walk
+     - filter banks, op arbiter, pipeline P0 to P3 and a write stage, with
+       same-set wait and write-buffer forwarding, replacement,
+       initialization walk
    * - ``aeg_rse``
      - next state of one filter set in P3, snoop set, presence answers
    * - ``aeg_hom``

@@ -39,12 +39,19 @@ its data has not been given, and the WbData is then sent cancelled.
 Filter array and pipeline (aeg_rfa, aeg_rse)
 --------------------------------------------
 
-Each bank has a four-entry write buffer of full rows, merged per set, so a set
-has at most one entry. A bank counts as full when its entries plus its ops in
+The result of P3 is registered in a write stage (P4) and written into the
+bank's write buffer from there, so the next-state logic does not reach the
+buffer in the same cycle. An op three behind a same-set op takes its row from
+the P4 register in P1, the P2 merge covers the op two behind, and the same-set
+wait covers the op directly behind. Each bank has a four-entry write buffer of
+full rows, merged per set, so a set has at most one entry. A bank counts as full when its entries plus its ops in
 P1 to P3 reach four, and the arbiter then holds ops to that bank. The
 starvation guard marks a source urgent after 6 cycles of waiting and serves
 the oldest urgent source first, which keeps every grant within 16 cycles.
-Replacement ranks the ways by an exact presence count. A slot given to a
+Replacement ranks the ways by an exact presence count. Sums of four-line
+groups are formed in P1 and the adder tree finishes in P2. The counts of the
+row written last are kept in P4 and updated by one bit, and the two candidate
+rows are ranked separately and selected by the same-set match. A slot given to a
 victim is held as taken for three cycles, until ``biv_free_mask`` shows it
 busy. On an allocation the replacement pointer moves to the way after the one
 allocated.

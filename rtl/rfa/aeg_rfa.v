@@ -62,7 +62,10 @@ module aeg_rfa (
     input wire [3:0] rse_sset,
     input wire rse_line_pres,
     input wire rse_region_pres,
+    // the bound checker alone reads rse_changed, the write is decided in p4
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire rse_changed,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // result bus
     output reg rfa_res_valid,
@@ -99,6 +102,11 @@ module aeg_rfa (
   localparam LOAD_W = 4;
   localparam CLAIM_CYCLES = 3;
   localparam SHR_PORTS = AEG_SHR_W;
+  localparam CNT_W = AEG_LIDX_W + 1;
+  localparam [CNT_W-1:0] CNT_ONE = 1;
+  localparam SUM_W = AEG_WAYS * (AEG_LINES / 4) * 3;
+  localparam DIFF_N = 16;
+  localparam DIFF_W = AEG_ROW_W / DIFF_N;
   localparam [AEG_SET_W-1:0] SET_ONE = 1;
   localparam [AEG_SET_W-1:0] SET_LAST = {AEG_SET_W{1'b1}};
 
@@ -143,6 +151,8 @@ module aeg_rfa (
   reg valid_p2;
   reg [AEG_OP_W-1:0] op_p2;
   reg [AEG_ROW_W-1:0] row_p2;
+  wire [SUM_W-1:0] sum_p1;
+  reg [SUM_W-1:0] sum_p2;
   reg [AEG_WAYS-1:0] hit_p2;
   reg filter_en_p2;
   reg [AEG_WAYS-1:0] way_mask_p2;
@@ -153,6 +163,7 @@ module aeg_rfa (
   reg valid_p3;
   reg [AEG_OP_W-1:0] op_p3;
   reg [AEG_ROW_W-1:0] row_p3;
+  reg [AEG_WAYS*CNT_W-1:0] count_p3;
   reg [AEG_WAYS-1:0] hit_p3;
   reg [AEG_WAYS-1:0] way_valid_p3;
   reg [AEG_WAYS-1:0] way_pres_p3;
@@ -169,11 +180,19 @@ module aeg_rfa (
   reg epoch_p3;
   reg wake_p3;
 
-  // row written by the previous p3 op
+  // p4, the row left by the previous p3 op and its write
   reg last_wr_valid_q;
+  reg last_wr_write_q;
+  reg [DIFF_N-1:0] last_wr_diff_q;
   reg [AEG_BANK_W-1:0] last_wr_bank_q;
   reg [AEG_SET_W-1:0] last_wr_set_q;
   reg [AEG_ROW_W-1:0] last_wr_row_q;
+  reg [AEG_WAYS*CNT_W-1:0] last_wr_base_q;
+  reg [AEG_WAYS-1:0] last_wr_alloc_q;
+  reg [AEG_WAYS-1:0] last_wr_up_q;
+  reg [AEG_WAYS-1:0] last_wr_down_q;
+  reg [AEG_WAYS*CNT_W-1:0] last_wr_count_p4;
+  wire push_p4 = last_wr_write_q && (|last_wr_diff_q);
 
   // stage fields
   wire [AEG_BANK_W-1:0] bank_p1 = op_p1[OP_BANK_LSB+:AEG_BANK_W];
@@ -189,6 +208,7 @@ module aeg_rfa (
   wire [AEG_LINE_W-1:0] addr_p3 = op_p3[AEG_OP_ADDR_LSB+:AEG_LINE_W];
   wire [AEG_BANK_W-1:0] bank_p3 = op_p3[OP_BANK_LSB+:AEG_BANK_W];
   wire [AEG_SET_W-1:0] set_p3 = op_p3[OP_SET_LSB+:AEG_SET_W];
+  wire read_p3 = (type_p3 == AEG_OP_RD_SHARED) || (type_p3 == AEG_OP_RD_OWN);
 
   // p0 arbitration
   wire [SRC_N-1:0] src_valid = {
@@ -231,7 +251,6 @@ module aeg_rfa (
   wire wake_set_p3 = rqt_wake_valid && (rqt_wake_bank == bank_p3) && (rqt_wake_set == set_p3);
 
   // banks, write buffers and forwarding
-  wire push_p3;
   wire [AEG_ROW_W-1:0] bank_rdata[0:AEG_BANKS-1];
   wire [AEG_ROW_W-1:0] bank_fwd_row[0:AEG_BANKS-1];
   wire [AEG_BANKS-1:0] bank_fwd_hit;
@@ -255,9 +274,9 @@ module aeg_rfa (
           .init_set(init_set_q),
           .read_valid(valid_p0 && (bank_p0 == BANK)),
           .read_set(set_p0),
-          .push_valid(push_p3 && (bank_p3 == BANK)),
-          .push_set(set_p3),
-          .push_row(rse_row),
+          .push_valid(push_p4 && (last_wr_bank_q == BANK)),
+          .push_set(last_wr_set_q),
+          .push_row(last_wr_row_q),
           .fwd_set(set_p1),
           .fwd_hit(bank_fwd_hit[b]),
           .fwd_row(bank_fwd_row[b]),
@@ -277,10 +296,11 @@ module aeg_rfa (
           .rdata(bank_rdata[b])
       );
 
-      // every op in p1 to p3 holds a write buffer entry in reserve
+      // every op in p1 to p3 and a p4 write hold a write buffer entry in reserve
       wire [LOAD_W-1:0] inflight = {{(LOAD_W - 1) {1'b0}}, valid_p1 && (bank_p1 == BANK)} +
           {{(LOAD_W - 1) {1'b0}}, valid_p2 && (bank_p2 == BANK)} +
-          {{(LOAD_W - 1) {1'b0}}, valid_p3 && (bank_p3 == BANK)};
+          {{(LOAD_W - 1) {1'b0}}, valid_p3 && (bank_p3 == BANK)} +
+          {{(LOAD_W - 1) {1'b0}}, push_p4 && (last_wr_bank_q == BANK)};
       assign bank_load[b] = {1'b0, bank_count[b]} + inflight;
       assign bank_full[b] = (bank_load[b] >= WBUF_ENTRIES);
     end
@@ -312,7 +332,11 @@ module aeg_rfa (
   end
 
   // p1 macro row and tag compare
-  wire [AEG_ROW_W-1:0] row_p1 = bank_fwd_hit[bank_p1] ? bank_fwd_row[bank_p1] : bank_rdata[bank_p1];
+  // the p4 write reaches the write buffer only at the end of this cycle, so
+  // an op three behind it takes the row from the p4 register
+  wire last_wr_match_p1 = last_wr_valid_q && (last_wr_bank_q == bank_p1) && (last_wr_set_q == set_p1);
+  wire [AEG_ROW_W-1:0] row_p1 = last_wr_match_p1 ? last_wr_row_q :
+      (bank_fwd_hit[bank_p1] ? bank_fwd_row[bank_p1] : bank_rdata[bank_p1]);
   reg [AEG_WAYS-1:0] hit_p1;
 
   always @(*) begin
@@ -351,6 +375,7 @@ module aeg_rfa (
   always @(posedge clk) begin
     if (valid_p1) begin
       row_p2 <= row_p1;
+      sum_p2 <= sum_p1;
     end
   end
 
@@ -375,12 +400,20 @@ module aeg_rfa (
   // p2 replacement ranking
   wire [AEG_WAYS-1:0] way_valid_p2;
   wire [AEG_WAYS-1:0] way_pres_p2;
+  wire [AEG_WAYS*CNT_W-1:0] way_count_p2;
   wire [AEG_WAYS*AEG_WAYS-1:0] way_ahead_p2;
 
   aeg_rfa_rank u_rank (
-      .row(row_merged_p2),
+      .sum_row(row_p1),
+      .sum(sum_p1),
+      .row(row_p2),
+      .row_sum(sum_p2),
+      .last_row(last_wr_row_q),
+      .last_count(last_wr_count_p4),
+      .last_sel(last_wr_match_p2),
       .way_valid(way_valid_p2),
       .way_pres(way_pres_p2),
+      .way_count(way_count_p2),
       .way_ahead(way_ahead_p2)
   );
 
@@ -446,6 +479,7 @@ module aeg_rfa (
   always @(posedge clk) begin
     if (valid_p2) begin
       row_p3 <= row_merged_p2;
+      count_p3 <= way_count_p2;
       slot_pres_p3 <= slot_pres_merged_p2;
     end
   end
@@ -519,16 +553,49 @@ module aeg_rfa (
   assign rfa_p3_slot_hit = slot_hit_p3;
   assign rfa_p3_slot_pres = slot_pres_p3;
 
-  assign push_p3 = valid_p3 && rse_row_write && rse_changed;
+  // p4 row write
+  // an op that leaves its row unchanged still forwards it, which is safe
+  // because the row is the newest view of its set. whether the row changed
+  // is reduced in two steps across p3 and p4, to keep the wide compare off
+  // the next-state path.
+  reg [DIFF_N-1:0] diff_p3;
+  integer d;
+
+  always @(*) begin
+    for (d = 0; d < DIFF_N; d = d + 1) begin
+      diff_p3[d] = |(rse_row[d*DIFF_W+:DIFF_W] ^ row_p3[d*DIFF_W+:DIFF_W]);
+    end
+  end
+
+  // the next state changes one presence bit of a way, except that an
+  // allocation leaves one and an eviction none, so the count of the row
+  // written follows from the old count without another adder tree
+  reg [ AEG_WAYS-1:0] line_set_p3;
+  reg [ AEG_WAYS-1:0] line_clear_p3;
+  reg [AEG_LINES-1:0] old_pres;
+  reg [AEG_LINES-1:0] new_pres;
+
+  always @(*) begin
+    for (w = 0; w < AEG_WAYS; w = w + 1) begin
+      old_pres = row_p3[w*AEG_ENT_W+AEG_ENT_PRES_LSB+:AEG_LINES];
+      new_pres = rse_row[w*AEG_ENT_W+AEG_ENT_PRES_LSB+:AEG_LINES];
+      line_set_p3[w] = |(new_pres & ~old_pres);
+      line_clear_p3[w] = |(old_pres & ~new_pres);
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_wr_valid_q <= 1'b0;
+      last_wr_write_q <= 1'b0;
+      last_wr_diff_q  <= {DIFF_N{1'b0}};
       last_wr_bank_q  <= {AEG_BANK_W{1'b0}};
       last_wr_set_q   <= {AEG_SET_W{1'b0}};
     end else begin
-      last_wr_valid_q <= push_p3;
-      if (push_p3) begin
+      last_wr_valid_q <= valid_p3;
+      last_wr_write_q <= valid_p3 && rse_row_write;
+      if (valid_p3) begin
+        last_wr_diff_q <= diff_p3;
         last_wr_bank_q <= bank_p3;
         last_wr_set_q  <= set_p3;
       end
@@ -536,21 +603,41 @@ module aeg_rfa (
   end
 
   always @(posedge clk) begin
-    if (push_p3) begin
-      last_wr_row_q <= rse_row;
+    if (valid_p3) begin
+      last_wr_row_q   <= rse_row;
+      last_wr_base_q  <= count_p3;
+      last_wr_alloc_q <= read_p3 ? alloc_p3 : {AEG_WAYS{1'b0}};
+      last_wr_up_q    <= line_set_p3 & ~line_clear_p3;
+      last_wr_down_q  <= line_clear_p3 & ~line_set_p3;
+    end
+  end
+
+  // p4 presence counts
+  always @(*) begin
+    for (w = 0; w < AEG_WAYS; w = w + 1) begin
+      if (last_wr_row_q[w*AEG_ENT_W+AEG_ENT_ST_LSB+:AEG_RST_W] == AEG_RS_INV) begin
+        last_wr_count_p4[w*CNT_W+:CNT_W] = {CNT_W{1'b0}};
+      end else if (last_wr_alloc_q[w]) begin
+        last_wr_count_p4[w*CNT_W+:CNT_W] = CNT_ONE;
+      end else if (last_wr_up_q[w]) begin
+        last_wr_count_p4[w*CNT_W+:CNT_W] = last_wr_base_q[w*CNT_W+:CNT_W] + CNT_ONE;
+      end else if (last_wr_down_q[w]) begin
+        last_wr_count_p4[w*CNT_W+:CNT_W] = last_wr_base_q[w*CNT_W+:CNT_W] - CNT_ONE;
+      end else begin
+        last_wr_count_p4[w*CNT_W+:CNT_W] = last_wr_base_q[w*CNT_W+:CNT_W];
+      end
     end
   end
 
   // p3 result fields
-  reg [AEG_RST_W-1:0] hit_state_p3;
-  reg [AEG_SHR_W-1:0] hit_shr_p3;
-  reg [AEG_TAG_W-1:0] vic_tag_p3;
-  reg [AEG_LINES-1:0] vic_pres_p3;
-  reg [AEG_WAY_W-1:0] way_index_p3;
-  reg [AEG_SOCKS-1:0] hit_shr_sockets_p3;
-  reg [AEG_SOCK_W-1:0] port_socket;
-  wire read_p3 = (type_p3 == AEG_OP_RD_SHARED) || (type_p3 == AEG_OP_RD_OWN);
-  wire [AEG_WAYS-1:0] way_sel_p3 = rfa_p3_hit | (read_p3 ? alloc_p3 : {AEG_WAYS{1'b0}});
+  reg  [ AEG_RST_W-1:0] hit_state_p3;
+  reg  [ AEG_SHR_W-1:0] hit_shr_p3;
+  reg  [ AEG_TAG_W-1:0] vic_tag_p3;
+  reg  [ AEG_LINES-1:0] vic_pres_p3;
+  reg  [ AEG_WAY_W-1:0] way_index_p3;
+  reg  [ AEG_SOCKS-1:0] hit_shr_sockets_p3;
+  reg  [AEG_SOCK_W-1:0] port_socket;
+  wire [  AEG_WAYS-1:0] way_sel_p3 = rfa_p3_hit | (read_p3 ? alloc_p3 : {AEG_WAYS{1'b0}});
 
   always @(*) begin
     hit_state_p3 = {AEG_RST_W{1'b0}};

@@ -19,7 +19,11 @@ module aeg_rfa_sva (
     input logic valid_p3,
     input logic [1:0] bank_p3,
     input logic [7:0] hit_p3,
-    input logic push_p3,
+    input logic valid_p4,
+    input logic push_p4,
+    input logic [1:0] bank_p4,
+    input logic [767:0] row_p4,
+    input logic [55:0] count_p4,
     input logic [15:0] bank_load_flat,
     input logic [11:0] bank_count_flat,
     input logic vic_valid_p3,
@@ -76,7 +80,18 @@ module aeg_rfa_sva (
 
       a_push_room :
       assert property (@(posedge clk) disable iff (!rst_n)
-          (push_p3 && (bank_p3 == b)) |-> (bank_count_flat[3*b+:3] < 3'd4));
+          (push_p4 && (bank_p4 == b)) |-> (bank_count_flat[3*b+:3] < 3'd4));
+    end
+  endgenerate
+
+  // presence counts kept beside the p4 row
+  generate
+    for (b = 0; b < AEG_WAYS; b = b + 1) begin : g_count
+      a_count_p4 :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          valid_p4 |-> (count_p4[7*b+:7] == $countones(
+          row_p4[b*AEG_ENT_W+AEG_ENT_PRES_LSB+:AEG_LINES]
+      )));
     end
   endgenerate
 
@@ -114,7 +129,10 @@ module aeg_rfa_sva (
   endfunction
 
   a_row_unique :
-  assert property (@(posedge clk) disable iff (!rst_n) push_p3 |-> row_unique(rse_row));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (valid_p3 && rse_row_write && rse_changed) |-> row_unique(
+      rse_row
+  ));
 
   a_sset_self :
   assert property (@(posedge clk) disable iff (!rst_n) valid_p3 |-> !rse_sset[socket_id]);
@@ -139,7 +157,11 @@ bind aeg_rfa aeg_rfa_sva u_sva (
     .valid_p3(valid_p3),
     .bank_p3(bank_p3),
     .hit_p3(hit_p3),
-    .push_p3(push_p3),
+    .valid_p4(last_wr_valid_q),
+    .push_p4(push_p4),
+    .bank_p4(last_wr_bank_q),
+    .row_p4(last_wr_row_q),
+    .count_p4(last_wr_count_p4),
     .bank_load_flat({bank_load[3], bank_load[2], bank_load[1], bank_load[0]}),
     .bank_count_flat({bank_count[3], bank_count[2], bank_count[1], bank_count[0]}),
     .vic_valid_p3(vic_valid_p3),
