@@ -63,6 +63,7 @@ module aeg_hom (
   localparam TRK_W = AEG_HOM_W;
   localparam WB_W = 4;
   localparam HLD_W = 7;
+  localparam HLD_N = AEG_BLT_N + AEG_HOM_WB_N;
   localparam SRC_N = AEG_SOCKS;
   localparam SRC_W = AEG_SOCK_W;
   localparam LINE_W = AEG_LINE_W;
@@ -138,8 +139,7 @@ module aeg_hom (
   reg [TRK_W-1:0] rd_new;
   wire [TRK_W-1:0] blt_new;
   wire blt_avail;
-  wire rd_new_wait;
-  wire [HLD_W-1:0] rd_new_pred;
+  wire [HLD_N-1:0] rd_hit;
 
   assign rd_room = init_done & (|(~rd_live_q)) & blt_avail;
 
@@ -290,7 +290,8 @@ module aeg_hom (
 
   // unexpected responses are dropped
   wire in_snp = in_valid_q & ((in_opc == AEG_MSG_SNP_RSP) | (in_opc == AEG_MSG_SNP_DATA));
-  wire in_snp_ok = in_snp & in_is_rd & rd_pend_q[in_hid][in_src_q];
+  wire [SRC_N-1:0] in_pend = (in_hid < WB_BASE) ? rd_pend_q[in_hid] : {SRC_N{1'b0}};
+  wire in_snp_ok = in_snp & in_pend[in_src_q];
   wire in_dirty = in_snp_ok & (in_opc == AEG_MSG_SNP_DATA);
   wire in_ack = in_valid_q & (in_opc == AEG_MSG_COMP_ACK);
   wire in_wbd = in_valid_q & (in_opc == AEG_MSG_WB_DATA);
@@ -311,6 +312,8 @@ module aeg_hom (
   wire mrsp_rd = mrsp & ~mem_rsp_write & (mem_rsp_tag < WB_BASE);
   wire mrsp_wr = mrsp & mem_rsp_write;
   wire [TRK_W-1:0] mrsp_trk = mem_rsp_tag;
+  wire mrsp_dirty = (mrsp_trk < WB_BASE) ? rd_dirty_q[mrsp_trk] : 1'b0;
+  wire mrsp_mout = (mrsp_trk < WB_BASE) ? rd_mout_q[mrsp_trk] : 1'b0;
 
   // dirty data that arrived first is kept over the memory data
   always @* begin
@@ -319,7 +322,7 @@ module aeg_hom (
     buf_wdata = in_data_q;
     if (in_dirty | (in_wbd_ok & ~in_flg)) begin
       buf_write = 1'b1;
-    end else if (mrsp_rd & ~rd_dirty_q[mrsp_trk]) begin
+    end else if (mrsp_rd & ~mrsp_dirty) begin
       buf_write = 1'b1;
       buf_waddr = mrsp_trk;
       buf_wdata = mem_rsp_data;
@@ -327,11 +330,13 @@ module aeg_hom (
   end
 
   // blocked lines
-  wire [79:0] hld_release;
+  wire [HLD_N-1:0] hld_release;
+  wire [(1<<HLD_W)-1:0] hld_release_all = {{((1 << HLD_W) - HLD_N) {1'b0}}, hld_release};
   wire [WB_N-1:0] wb_done;
   wire [63:0] blt_valid_q;
   wire [63:0] blt_ack_q;
-  wire [TRK_W-1:0] mrsp_wblt = rd_wblt_q[mrsp_trk];
+  wire [TRK_W-1:0] mrsp_wblt = (mrsp_trk < WB_BASE) ? rd_wblt_q[mrsp_trk] : {TRK_W{1'b0}};
+  wire [TRK_W-1:0] in_blt = (in_hid < WB_BASE) ? rd_blt_q[in_hid] : {TRK_W{1'b0}};
 
   aeg_hom_blt u_blt (
       .clk(clk),
@@ -340,8 +345,7 @@ module aeg_hom (
       .rd_addr(rd_msg_addr),
       .blt_avail(blt_avail),
       .blt_new(blt_new),
-      .rd_wait(rd_new_wait),
-      .rd_pred(rd_new_pred),
+      .rd_hit(rd_hit),
       .wb_alloc(wb_take),
       .wb_idx(wb_new),
       .wb_addr(wb_msg_addr),
@@ -352,7 +356,7 @@ module aeg_hom (
       .ack_valid(in_ack & blt_valid_q[in_hid] & ~blt_ack_q[in_hid]),
       .ack_idx(in_hid),
       .wset_valid(in_dirty),
-      .wset_idx(rd_blt_q[in_hid]),
+      .wset_idx(in_blt),
       .wclr_valid(mrsp_wr & (mem_rsp_tag < WB_BASE)),
       .wclr_idx(mrsp_wblt),
       .hld_release(hld_release),
@@ -363,7 +367,7 @@ module aeg_hom (
   // serialization
   wire ser_any;
   wire [TRK_W-1:0] ser_idx;
-  wire rd_fast = rd_take & ~rd_new_wait & ~ser_any;
+  wire mem_byp_room;
 
   aeg_hom_arb #(
       .N(RD_N),
@@ -377,6 +381,11 @@ module aeg_hom (
       .any  (ser_any),
       .idx  (ser_idx)
   );
+
+  // a read to a free line owns it on arrival and goes straight to memory
+  wire rd_byp = rd_take & ~(|rd_hit) & rd_idle_any & mem_byp_room & ~ser_any;
+
+  wire [SRC_N-1:0] ser_sset = (ser_idx < WB_BASE) ? rd_sset_q[ser_idx] : {SRC_N{1'b0}};
 
   reg ser_valid_q;
   reg [LINE_W-1:0] ser_addr_q;
@@ -394,19 +403,63 @@ module aeg_hom (
       ser_rid_q   <= {RID_W{1'b0}};
       ser_sset_q  <= {SRC_N{1'b0}};
     end else begin
-      ser_valid_q <= ser_any | rd_fast;
+      ser_valid_q <= ser_any | rd_byp;
       if (ser_any) begin
         ser_addr_q <= trk_addr_q[ser_idx];
-        ser_own_q  <= rd_own_q[ser_idx];
-        ser_soc_q  <= rd_soc_q[ser_idx];
-        ser_rid_q  <= rd_rid_q[ser_idx];
-        ser_sset_q <= rd_sset_q[ser_idx];
-      end else if (rd_fast) begin
+        ser_own_q  <= (ser_idx < WB_BASE) ? rd_own_q[ser_idx] : 1'b0;
+        ser_soc_q  <= (ser_idx < WB_BASE) ? rd_soc_q[ser_idx] : {SRC_W{1'b0}};
+        ser_rid_q  <= (ser_idx < WB_BASE) ? rd_rid_q[ser_idx] : {RID_W{1'b0}};
+        ser_sset_q <= ser_sset;
+      end else if (rd_take) begin
         ser_addr_q <= rd_msg_addr;
         ser_own_q  <= rd_msg_own;
         ser_soc_q  <= rd_msg_soc;
         ser_rid_q  <= rd_msg_rid;
         ser_sset_q <= rd_msg_sset;
+      end
+    end
+  end
+
+  // arrival stage
+  // the table search result is kept per entry and reduced one cycle later,
+  // so a new tracker waits for that cycle unless it owned its line at once
+  reg stg_valid_q;
+  reg stg_byp_q;
+  reg [TRK_W-1:0] stg_trk_q;
+  reg [HLD_N-1:0] stg_hit_q;
+  reg [SRC_N-1:0] stg_sset_q;
+  reg [LINE_W-1:0] stg_addr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stg_valid_q <= 1'b0;
+      stg_byp_q   <= 1'b0;
+      stg_trk_q   <= {TRK_W{1'b0}};
+      stg_hit_q   <= {HLD_N{1'b0}};
+      stg_sset_q  <= {SRC_N{1'b0}};
+      stg_addr_q  <= {LINE_W{1'b0}};
+    end else begin
+      stg_valid_q <= rd_take;
+      stg_byp_q   <= rd_byp;
+      if (rd_take) begin
+        stg_trk_q  <= rd_new;
+        stg_hit_q  <= rd_hit;
+        stg_sset_q <= rd_msg_sset;
+        stg_addr_q <= rd_msg_addr;
+      end
+    end
+  end
+
+  // predecessor of the staged read
+  wire stg_wait = stg_valid_q & (|(stg_hit_q & ~hld_release));
+  reg [HLD_W-1:0] stg_pred;
+  integer h;
+
+  always @* begin
+    stg_pred = {HLD_W{1'b0}};
+    for (h = 0; h < HLD_N; h = h + 1) begin
+      if (stg_hit_q[h]) begin
+        stg_pred = stg_pred | h[HLD_W-1:0];
       end
     end
   end
@@ -508,9 +561,10 @@ module aeg_hom (
   reg [TRK_N-1:0] wr_cand;
   wire wf_issue;
   wire [TRK_W-1:0] wr_trk;
-  wire mreq_fire;
-  wire [TRK_W-1:0] mreq_trk;
+  wire mreq_rd_load;
+  wire [TRK_W-1:0] mreq_rd_trk;
   wire mreq_wr_fire;
+  wire [TRK_W-1:0] mreq_fire_trk;
 
   always @* begin
     for (t = 0; t < RD_N; t = t + 1) begin
@@ -527,6 +581,10 @@ module aeg_hom (
       .rd_mrd(rd_mrd_q),
       .wr_cand(wr_cand),
       .trk_addr_flat(trk_addr_flat),
+      .byp_room(mem_byp_room),
+      .byp_valid(rd_byp),
+      .byp_trk(rd_new),
+      .byp_addr(rd_msg_addr),
       .cf_want(cf_want),
       .cf_trk(cmp_trk),
       .cf_issue(cf_issue),
@@ -536,9 +594,10 @@ module aeg_hom (
       .buf_rdata(buf_rdata),
       .wf_issue(wf_issue),
       .wr_trk(wr_trk),
-      .mreq_fire(mreq_fire),
-      .mreq_trk(mreq_trk),
-      .mreq_wr_fire(mreq_wr_fire),
+      .rd_load(mreq_rd_load),
+      .rd_load_trk(mreq_rd_trk),
+      .wr_fire(mreq_wr_fire),
+      .fire_trk(mreq_fire_trk),
       .mrsp(mrsp),
       .tag_busy_q(tag_busy),
       .mem_req_valid(mem_req_valid),
@@ -551,8 +610,8 @@ module aeg_hom (
   );
 
   // tracker release
-  reg  [ RD_N-1:0] rd_done;
-  wire [TRK_W-1:0] mreq_rd = mreq_trk;
+  reg [RD_N-1:0] rd_done;
+  wire mreq_rd_wr_fire = mreq_wr_fire & (mreq_fire_trk < WB_BASE);
 
   always @* begin
     for (t = 0; t < RD_N; t = t + 1) begin
@@ -597,7 +656,7 @@ module aeg_hom (
           rd_held_q[t]  <= 1'b0;
           rd_pres_q[t]  <= {SRC_N{1'b0}};
         end
-        if (rd_wait_q[t] & hld_release[rd_pred_q[t]]) begin
+        if (rd_wait_q[t] & hld_release_all[rd_pred_q[t]]) begin
           rd_wait_q[t] <= 1'b0;
         end
       end
@@ -605,13 +664,18 @@ module aeg_hom (
       // arrival
       if (rd_take) begin
         rd_live_q[rd_new] <= 1'b1;
-        rd_wait_q[rd_new] <= rd_new_wait;
-        rd_pred_q[rd_new] <= rd_new_pred;
-        if (rd_fast) begin
-          rd_ser_q[rd_new]  <= 1'b1;
-          rd_mrd_q[rd_new]  <= 1'b1;
-          rd_todo_q[rd_new] <= rd_msg_sset;
-          rd_pend_q[rd_new] <= rd_msg_sset;
+        rd_wait_q[rd_new] <= 1'b1;
+      end
+
+      // staged arrival resolved
+      if (stg_valid_q) begin
+        rd_wait_q[stg_trk_q] <= stg_wait;
+        rd_pred_q[stg_trk_q] <= stg_pred;
+        if (stg_byp_q) begin
+          rd_ser_q[stg_trk_q]  <= 1'b1;
+          rd_mout_q[stg_trk_q] <= 1'b1;
+          rd_todo_q[stg_trk_q] <= stg_sset_q;
+          rd_pend_q[stg_trk_q] <= stg_sset_q;
         end
       end
 
@@ -619,8 +683,8 @@ module aeg_hom (
       if (ser_any) begin
         rd_ser_q[ser_idx]  <= 1'b1;
         rd_mrd_q[ser_idx]  <= 1'b1;
-        rd_todo_q[ser_idx] <= rd_sset_q[ser_idx];
-        rd_pend_q[ser_idx] <= rd_sset_q[ser_idx];
+        rd_todo_q[ser_idx] <= ser_sset;
+        rd_pend_q[ser_idx] <= ser_sset;
       end
 
       // snoop sent
@@ -643,14 +707,14 @@ module aeg_hom (
       end
 
       // memory
-      if (mreq_fire & ~mem_req_write & (mreq_trk < WB_BASE)) begin
-        rd_mrd_q[mreq_rd]  <= 1'b0;
-        rd_mout_q[mreq_rd] <= 1'b1;
+      if (mreq_rd_load) begin
+        rd_mrd_q[mreq_rd_trk]  <= 1'b0;
+        rd_mout_q[mreq_rd_trk] <= 1'b1;
       end
-      if (mreq_wr_fire & (mreq_trk < WB_BASE)) begin
-        rd_wdone_q[mreq_rd] <= 1'b1;
+      if (mreq_rd_wr_fire) begin
+        rd_wdone_q[mreq_fire_trk] <= 1'b1;
       end
-      if (mrsp_rd & rd_mout_q[mrsp_trk]) begin
+      if (mrsp_rd & mrsp_mout) begin
         rd_mout_q[mrsp_trk] <= 1'b0;
         rd_mret_q[mrsp_trk] <= 1'b1;
       end
@@ -670,16 +734,19 @@ module aeg_hom (
 
   // read tracker fields
   always @(posedge clk) begin
-    if (rd_take) begin
-      trk_addr_q[rd_new] <= rd_msg_addr;
-      rd_own_q[rd_new]   <= rd_msg_own;
-      rd_rid_q[rd_new]   <= rd_msg_rid;
-      rd_soc_q[rd_new]   <= rd_msg_soc;
-      rd_sset_q[rd_new]  <= rd_msg_sset;
-      rd_blt_q[rd_new]   <= blt_new;
+    // the line is written from the arrival stage, before anything reads it
+    if (stg_valid_q) begin
+      trk_addr_q[stg_trk_q] <= stg_addr_q;
     end
-    if (mreq_wr_fire & (mreq_trk < WB_BASE)) begin
-      rd_wblt_q[mreq_rd] <= rd_blt_q[mreq_rd];
+    if (rd_take) begin
+      rd_own_q[rd_new]  <= rd_msg_own;
+      rd_rid_q[rd_new]  <= rd_msg_rid;
+      rd_soc_q[rd_new]  <= rd_msg_soc;
+      rd_sset_q[rd_new] <= rd_msg_sset;
+      rd_blt_q[rd_new]  <= blt_new;
+    end
+    if (mreq_rd_wr_fire) begin
+      rd_wblt_q[mreq_fire_trk] <= (mreq_fire_trk < WB_BASE) ? rd_blt_q[mreq_fire_trk] : {TRK_W{1'b0}};
     end
     if (wb_take) begin
       trk_addr_q[{WB_TOP, wb_new}] <= wb_msg_addr;
@@ -711,7 +778,7 @@ module aeg_hom (
           wb_wsel_q[w]   <= 1'b0;
           wb_wack_q[w]   <= 1'b0;
         end
-        if (wb_wait_q[w] & hld_release[wb_pred_q[w]]) begin
+        if (wb_wait_q[w] & hld_release_all[wb_pred_q[w]]) begin
           wb_wait_q[w] <= 1'b0;
         end
       end

@@ -7,8 +7,7 @@ module aeg_hom_blt (
     input wire [41:0] rd_addr,
     output wire blt_avail,
     output reg [5:0] blt_new,
-    output wire rd_wait,
-    output reg [6:0] rd_pred,
+    output reg [79:0] rd_hit,
 
     // writeback arrival
     input wire wb_alloc,
@@ -53,23 +52,36 @@ module aeg_hom_blt (
   reg [HLD_N-1:0] tail_q;
   reg [BLT_N-1:0] blt_wpend_q;
 
+  // the line of a new entry is written one cycle late, so the arriving
+  // address drives only the search, and is compared from here meanwhile
+  reg new_valid_q;
+  reg [AEG_HOM_W-1:0] new_idx_q;
+  reg [LINE_W-1:0] new_addr_q;
+
   wire [BLT_N-1:0] blt_release = blt_valid_q & blt_ack_q & ~blt_wpend_q;
   assign hld_release = {wb_release, blt_release};
 
   wire [HLD_N-1:0] hld_valid = {wb_live, blt_valid_q};
 
   // tail search
-  reg [HLD_N-1:0] rd_hit;
   reg [HLD_N-1:0] wb_hit;
   reg [HLD_W-1:0] wb_pred_hit;
   integer h;
+
+  wire rd_new_hit = new_addr_q == rd_addr;
+  wire wb_new_hit = new_addr_q == wb_addr;
 
   always @* begin
     rd_hit = {HLD_N{1'b0}};
     wb_hit = {HLD_N{1'b0}};
     for (h = 0; h < BLT_N; h = h + 1) begin
-      rd_hit[h] = blt_addr_q[h] == rd_addr;
-      wb_hit[h] = blt_addr_q[h] == wb_addr;
+      if (new_valid_q && new_idx_q == h[AEG_HOM_W-1:0]) begin
+        rd_hit[h] = rd_new_hit;
+        wb_hit[h] = wb_new_hit;
+      end else begin
+        rd_hit[h] = blt_addr_q[h] == rd_addr;
+        wb_hit[h] = blt_addr_q[h] == wb_addr;
+      end
     end
     for (h = 0; h < WB_N; h = h + 1) begin
       rd_hit[BLT_N+h] = wb_addr_q[h] == rd_addr;
@@ -81,12 +93,8 @@ module aeg_hom_blt (
 
   // one tail per line, so the hit is one-hot
   always @* begin
-    rd_pred = {HLD_W{1'b0}};
     wb_pred_hit = {HLD_W{1'b0}};
     for (h = 0; h < HLD_N; h = h + 1) begin
-      if (rd_hit[h]) begin
-        rd_pred = rd_pred | h[HLD_W-1:0];
-      end
       if (wb_hit[h]) begin
         wb_pred_hit = wb_pred_hit | h[HLD_W-1:0];
       end
@@ -108,7 +116,6 @@ module aeg_hom_blt (
   // a writeback arriving with a read of its line queues behind the read
   wire wb_same = rd_alloc & wb_alloc & (rd_addr == wb_addr);
 
-  assign rd_wait = |rd_hit;
   assign wb_wait = wb_same | (|wb_hit);
   assign wb_pred = wb_same ? {1'b0, blt_new} : wb_pred_hit;
 
@@ -134,10 +141,16 @@ module aeg_hom_blt (
       blt_ack_q <= {BLT_N{1'b0}};
       blt_wpend_q <= {BLT_N{1'b0}};
       tail_q <= {HLD_N{1'b0}};
+      new_valid_q <= 1'b0;
+      new_idx_q <= {AEG_HOM_W{1'b0}};
     end else begin
       tail_q <= tail_next;
+      new_valid_q <= rd_alloc;
+      if (rd_alloc) begin
+        new_idx_q <= blt_new;
+      end
       blt_valid_q <= blt_valid_q & ~blt_release;
-      blt_ack_q <= blt_ack_q & ~blt_release;
+      blt_ack_q   <= blt_ack_q & ~blt_release;
       if (rd_alloc) begin
         blt_valid_q[blt_new] <= 1'b1;
         blt_ack_q[blt_new]   <= 1'b0;
@@ -157,12 +170,14 @@ module aeg_hom_blt (
 
   always @(posedge clk) begin
     if (rd_alloc) begin
-      blt_addr_q[blt_new] <= rd_addr;
+      new_addr_q <= rd_addr;
+    end
+    if (new_valid_q) begin
+      blt_addr_q[new_idx_q] <= new_addr_q;
     end
     if (wb_alloc) begin
       wb_addr_q[wb_idx] <= wb_addr;
     end
   end
-
 
 endmodule

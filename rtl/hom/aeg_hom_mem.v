@@ -7,6 +7,12 @@ module aeg_hom_mem (
     input wire [63:0] wr_cand,
     input wire [64*42-1:0] trk_addr_flat,
 
+    // read offered at arrival
+    output wire byp_room,
+    input wire byp_valid,
+    input wire [5:0] byp_trk,
+    input wire [41:0] byp_addr,
+
     // completion fetch
     input wire cf_want,
     input wire [5:0] cf_trk,
@@ -21,9 +27,10 @@ module aeg_hom_mem (
     // tracker events
     output wire wf_issue,
     output wire [5:0] wr_trk,
-    output wire mreq_fire,
-    output wire [5:0] mreq_trk,
-    output wire mreq_wr_fire,
+    output wire rd_load,
+    output wire [5:0] rd_load_trk,
+    output wire wr_fire,
+    output wire [5:0] fire_trk,
     input wire mrsp,
     output reg [63:0] tag_busy_q,
 
@@ -116,26 +123,32 @@ module aeg_hom_mem (
       if (wf_q) begin
         wst_valid_q <= 1'b1;
         wst_trk_q   <= wf_trk_q;
-      end else if (mreq_wr_fire) begin
+      end else if (wr_fire) begin
         wst_valid_q <= 1'b0;
       end
     end
   end
 
+  // the staged data is the request data, so it stays until the write is taken
   always @(posedge clk) begin
     if (wf_q) begin
       wst_data_q <= buf_rdata;
     end
   end
 
+  // request register
+  reg req_valid_q;
+  reg req_write_q;
+  reg [LINE_W-1:0] req_addr_q;
+  reg [TRK_W-1:0] req_tag_q;
+  wire req_free = ~req_valid_q | mem_req_ready;
+
   // request arbitration
   reg [TRK_N-1:0] mreq_cand;
   wire mreq_any;
-  wire [TRK_W-1:0] mreq_arb_trk;
-  reg mreq_lock_q;
-  reg [TRK_W-1:0] mreq_lock_trk_q;
-
-  assign mreq_trk = mreq_lock_q ? mreq_lock_trk_q : mreq_arb_trk;
+  wire [TRK_W-1:0] mreq_trk;
+  wire mreq_load = req_free & mreq_any;
+  wire mreq_write = wst_valid_q & (wst_trk_q == mreq_trk);
 
   // a reused tracker waits until the write ack of its previous line frees the tag
   always @* begin
@@ -143,7 +156,7 @@ module aeg_hom_mem (
     for (t = 0; t < RD_N; t = t + 1) begin
       mreq_cand[t] = rd_mrd[t] & ~tag_busy_q[t];
     end
-    if (wst_valid_q) begin
+    if (wst_valid_q & ~(req_valid_q & req_write_q)) begin
       mreq_cand[wst_trk_q] = 1'b1;
     end
   end
@@ -155,10 +168,10 @@ module aeg_hom_mem (
       .clk  (clk),
       .rst_n(rst_n),
       .req  (mreq_cand),
-      .take (mreq_fire),
+      .take (mreq_load),
       .taken(mreq_trk),
       .any  (mreq_any),
-      .idx  (mreq_arb_trk)
+      .idx  (mreq_trk)
   );
 
   reg [LINE_W-1:0] mreq_addr;
@@ -172,24 +185,40 @@ module aeg_hom_mem (
     end
   end
 
-  assign mem_req_valid = mreq_lock_q | mreq_any;
-  assign mem_req_addr = mreq_addr;
-  assign mem_req_write = wst_valid_q & (wst_trk_q == mreq_trk);
-  assign mem_req_tag = mreq_trk;
-  assign mem_req_data = wst_data_q;
-  assign mreq_fire = mem_req_valid & mem_req_ready;
-  assign mreq_wr_fire = mreq_fire & mem_req_write;
+  // tracker requests come first, an arriving read takes only an idle port
+  assign byp_room = req_free & ~mreq_any;
 
-  // hold the choice while memory stalls, so the request stays stable
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mreq_lock_q <= 1'b0;
-      mreq_lock_trk_q <= {TRK_W{1'b0}};
-    end else begin
-      mreq_lock_q <= mem_req_valid & ~mem_req_ready;
-      mreq_lock_trk_q <= mreq_trk;
+      req_valid_q <= 1'b0;
+      req_write_q <= 1'b0;
+      req_addr_q  <= {LINE_W{1'b0}};
+      req_tag_q   <= {TRK_W{1'b0}};
+    end else if (req_free) begin
+      req_valid_q <= mreq_any | byp_valid;
+      req_write_q <= mreq_any & mreq_write;
+      if (mreq_any) begin
+        req_addr_q <= mreq_addr;
+        req_tag_q  <= mreq_trk;
+      end else begin
+        req_addr_q <= byp_addr;
+        req_tag_q  <= byp_trk;
+      end
     end
   end
+
+  assign mem_req_valid = req_valid_q;
+  assign mem_req_write = req_write_q;
+  assign mem_req_addr  = req_addr_q;
+  assign mem_req_tag   = req_tag_q;
+  assign mem_req_data  = wst_data_q;
+
+  wire req_fire = req_valid_q & mem_req_ready;
+
+  assign rd_load = mreq_load & ~mreq_write;
+  assign rd_load_trk = mreq_trk;
+  assign wr_fire = req_fire & req_write_q;
+  assign fire_trk = req_tag_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -198,8 +227,8 @@ module aeg_hom_mem (
       if (mrsp) begin
         tag_busy_q[mem_rsp_tag] <= 1'b0;
       end
-      if (mreq_fire) begin
-        tag_busy_q[mreq_trk] <= 1'b1;
+      if (req_fire) begin
+        tag_busy_q[req_tag_q] <= 1'b1;
       end
     end
   end

@@ -70,12 +70,14 @@ module aeg_hom_msg (
 
   integer t;
 
-  // unpacked views
-  wire [SRC_N-1:0] rd_todo[0:RD_N-1];
-  wire [SRC_W-1:0] rd_soc[0:RD_N-1];
-  wire [RID_W-1:0] rd_rid[0:RD_N-1];
-  wire [TRK_W-1:0] rd_blt[0:RD_N-1];
-  wire [SRC_N-1:0] rd_pres[0:RD_N-1];
+  // unpacked views, read fields padded to every tracker number
+  wire [SRC_N-1:0] rd_todo[0:TRK_N-1];
+  wire [SRC_W-1:0] rd_soc[0:TRK_N-1];
+  wire [RID_W-1:0] rd_rid[0:TRK_N-1];
+  wire [TRK_W-1:0] rd_blt[0:TRK_N-1];
+  wire [SRC_N-1:0] rd_pres[0:TRK_N-1];
+  wire [TRK_N-1:0] rd_own_all = {{WB_N{1'b0}}, rd_own};
+  wire [TRK_N-1:0] rd_held_all = {{WB_N{1'b0}}, rd_held};
   wire [LINE_W-1:0] trk_addr[0:TRK_N-1];
   wire [RID_W-1:0] wb_rid[0:WB_N-1];
   wire [SRC_W-1:0] wb_soc[0:WB_N-1];
@@ -89,6 +91,13 @@ module aeg_hom_msg (
       assign rd_blt[g]  = rd_blt_flat[g*TRK_W+:TRK_W];
       assign rd_pres[g] = rd_pres_flat[g*SRC_N+:SRC_N];
     end
+    for (g = RD_N; g < TRK_N; g = g + 1) begin : g_rd_pad
+      assign rd_todo[g] = {SRC_N{1'b0}};
+      assign rd_soc[g]  = {SRC_W{1'b0}};
+      assign rd_rid[g]  = {RID_W{1'b0}};
+      assign rd_blt[g]  = {TRK_W{1'b0}};
+      assign rd_pres[g] = {SRC_N{1'b0}};
+    end
     for (g = 0; g < TRK_N; g = g + 1) begin : g_trk
       assign trk_addr[g] = trk_addr_flat[g*LINE_W+:LINE_W];
     end
@@ -99,6 +108,8 @@ module aeg_hom_msg (
   endgenerate
 
   // snoop output
+  // the choice does not wait for the ready, which comes late from the
+  // local snoop responder, and only the load depends on it
   reg snp_valid_q;
   reg [MSG_W-1:0] snp_msg_q;
   reg [SRC_W-1:0] snp_dst_q;
@@ -119,8 +130,8 @@ module aeg_hom_msg (
   ) u_snp_arb (
       .clk  (clk),
       .rst_n(rst_n),
-      .req  (snp_cand & {RD_N{snp_free}}),
-      .take (snp_any),
+      .req  (snp_cand),
+      .take (snp_load),
       .taken(snp_trk),
       .any  (snp_any),
       .idx  (snp_trk)
@@ -135,7 +146,7 @@ module aeg_hom_msg (
     end
     snp_msg = {MSG_W{1'b0}};
     snp_msg[AEG_MSG_VLD] = 1'b1;
-    snp_msg[AEG_MSG_OPC_LSB+:AEG_OPC_W] = rd_own[snp_trk] ? AEG_MSG_SNP_INV : AEG_MSG_SNP_SHARED;
+    snp_msg[AEG_MSG_OPC_LSB+:AEG_OPC_W] = rd_own_all[snp_trk] ? AEG_MSG_SNP_INV : AEG_MSG_SNP_SHARED;
     snp_msg[AEG_MSG_ADDR_LSB+:LINE_W] = trk_addr[snp_trk];
     snp_msg[AEG_MSG_HID_LSB+:TRK_W] = snp_trk;
     snp_msg[AEG_MSG_SOC_LSB+:SRC_W] = rd_soc[snp_trk];
@@ -158,7 +169,7 @@ module aeg_hom_msg (
   assign hom_snp_valid = snp_valid_q;
   assign hom_snp_msg   = snp_msg_q;
   assign hom_snp_dst   = snp_dst_q;
-  assign snp_load      = snp_any;
+  assign snp_load      = snp_any & snp_free;
 
   // completion and grant output
   reg rsp_valid_q;
@@ -215,7 +226,7 @@ module aeg_hom_msg (
     cmp_msg[AEG_MSG_RID_LSB+:RID_W] = rd_rid[cf_trk_q];
     cmp_msg[AEG_MSG_HID_LSB+:TRK_W] = rd_blt[cf_trk_q];
     cmp_msg[AEG_MSG_SET_LSB+:SRC_N] = rd_pres[cf_trk_q];
-    cmp_msg[AEG_MSG_ST_LSB+:ST_W] = (rd_held[cf_trk_q] & ~rd_own[cf_trk_q]) ? AEG_ST_S : AEG_ST_E;
+    cmp_msg[AEG_MSG_ST_LSB+:ST_W] = (rd_held_all[cf_trk_q] & ~rd_own_all[cf_trk_q]) ? AEG_ST_S : AEG_ST_E;
     go_msg = {MSG_W{1'b0}};
     go_msg[AEG_MSG_VLD] = 1'b1;
     go_msg[AEG_MSG_OPC_LSB+:AEG_OPC_W] = AEG_MSG_WB_GO;

@@ -55,24 +55,30 @@ module aeg_hom_sva (
     input logic [41:0] hom_ser_addr,
     input logic go_load,
     input logic [3:0] go_wb,
-    input logic rd_fast,
-    input logic ser_any
+    input logic rd_byp,
+    input logic ser_any,
+    input logic stg_valid_q,
+    input logic stg_byp_q,
+    input logic [5:0] stg_trk_q,
+    input logic [79:0] stg_hit_q
 );
 
   localparam RD_N = 48;
   localparam WB_N = 16;
   localparam BLT_N = 64;
 
-  // holders of a line that no longer wait for it
+  // holders of a line that no longer wait for it, a read that owned its
+  // line on arrival still shows its arrival wait for one cycle
   logic [BLT_N-1:0] blt_waiting;
   logic [7:0] ser_owners;
   logic [7:0] go_owners;
   logic [41:0] go_addr;
+  logic [41:0] blt_line[BLT_N];
 
   always_comb begin
     blt_waiting = '0;
     for (int t = 0; t < RD_N; t++) begin
-      if (rd_live_q[t] && rd_wait_q[t]) begin
+      if (rd_live_q[t] && rd_wait_q[t] && !(stg_valid_q && stg_byp_q && stg_trk_q == t)) begin
         blt_waiting[rd_blt_q[t]] = 1'b1;
       end
     end
@@ -80,9 +86,10 @@ module aeg_hom_sva (
     ser_owners = '0;
     go_owners = '0;
     for (int b = 0; b < BLT_N; b++) begin
+      blt_line[b] = (u_blt.new_valid_q && u_blt.new_idx_q == b) ? u_blt.new_addr_q : u_blt.blt_addr_q[b];
       if (blt_valid_q[b] && !blt_waiting[b]) begin
-        if (u_blt.blt_addr_q[b] == hom_ser_addr) ser_owners++;
-        if (u_blt.blt_addr_q[b] == go_addr) go_owners++;
+        if (blt_line[b] == hom_ser_addr) ser_owners++;
+        if (blt_line[b] == go_addr) go_owners++;
       end
     end
     for (int w = 0; w < WB_N; w++) begin
@@ -179,7 +186,18 @@ module aeg_hom_sva (
   assert property (@(posedge clk) disable iff (!rst_n) go_load |-> go_owners == 8'd1);
 
   a_one_ser :
-  assert property (@(posedge clk) disable iff (!rst_n) !(rd_fast && ser_any));
+  assert property (@(posedge clk) disable iff (!rst_n) !(rd_byp && ser_any));
+
+  // arrival stage
+  a_byp_line_free :
+  assert property (@(posedge clk) disable iff (!rst_n) stg_valid_q && stg_byp_q |-> stg_hit_q == '0);
+
+  a_byp_mem_req :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_byp |=> mem_req_valid && !mem_req_write && mem_req_tag == stg_trk_q);
+
+  a_stg_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) stg_valid_q |-> rd_live_q[stg_trk_q] && rd_wait_q[stg_trk_q]);
 
 endmodule
 
