@@ -94,29 +94,52 @@ module aeg_biv (
 
   reg freed_q;
 
-  // reservation pick, round robin over slots, lowest line first
+  // lowest set bit, with a log-depth prefix or
+  function [AEG_LINES-1:0] lowest;
+    input [AEG_LINES-1:0] vec;
+    integer d;
+    reg [AEG_LINES-1:0] acc;
+    begin
+      acc = vec;
+      for (d = 1; d < AEG_LINES; d = d + d) begin
+        acc = acc | (acc << d);
+      end
+      lowest = vec & ~(acc << 1);
+    end
+  endfunction
+
+  function [AEG_LIDX_W-1:0] encode;
+    input [AEG_LINES-1:0] onehot;
+    integer k;
+    begin
+      encode = {AEG_LIDX_W{1'b0}};
+      for (k = 0; k < AEG_LINES; k = k + 1) begin
+        if (onehot[k]) begin
+          encode = encode | k[AEG_LIDX_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // reservation pick, round robin over slots, lowest line first. every slot
+  // finds its own lowest line, and the slot choice only selects among them.
   reg [AEG_BIV_N-1:0] rsv_cand;
+  reg [AEG_LINES-1:0] rsv_cand_oh[0:AEG_BIV_N-1];
   reg [AEG_LIDX_W-1:0] rsv_cand_line[0:AEG_BIV_N-1];
   reg [AEG_BIV_N-1:0] binv_cand;
+  reg [AEG_LINES-1:0] binv_cand_oh[0:AEG_BIV_N-1];
   reg [AEG_LIDX_W-1:0] binv_cand_line[0:AEG_BIV_N-1];
   reg [AEG_LINES-1:0] rsv_open;
   always @(*) begin : b_cand
     integer s;
-    integer l;
     for (s = 0; s < AEG_BIV_N; s = s + 1) begin
       rsv_open = slot_pres_q[s] & ~slot_pick_q[s];
       rsv_cand[s] = slot_valid_q[s] & (|rsv_open);
-      rsv_cand_line[s] = {AEG_LIDX_W{1'b0}};
+      rsv_cand_oh[s] = lowest(rsv_open);
+      rsv_cand_line[s] = encode(rsv_cand_oh[s]);
       binv_cand[s] = slot_valid_q[s] & (|slot_rsvd_q[s]);
-      binv_cand_line[s] = {AEG_LIDX_W{1'b0}};
-      for (l = AEG_LINES - 1; l >= 0; l = l - 1) begin
-        if (rsv_open[l]) begin
-          rsv_cand_line[s] = l[AEG_LIDX_W-1:0];
-        end
-        if (slot_rsvd_q[s][l]) begin
-          binv_cand_line[s] = l[AEG_LIDX_W-1:0];
-        end
-      end
+      binv_cand_oh[s] = lowest(slot_rsvd_q[s]);
+      binv_cand_line[s] = encode(binv_cand_oh[s]);
     end
   end
 
@@ -263,14 +286,14 @@ module aeg_biv (
         pick_clr[s][fin_line] = 1'b1;
       end
       if (rsv_load && rsv_pick_slot == s[AEG_BIV_W-1:0]) begin
-        pick_set[s][rsv_pick_line] = 1'b1;
+        pick_set[s] = rsv_cand_oh[s];
       end
       if (rsv_fire && rsv_slot_q == s[AEG_BIV_W-1:0]) begin
         rsvd_set[s][rsv_line_q] = 1'b1;
       end
       if (binv_load && binv_pick_slot == s[AEG_BIV_W-1:0]) begin
-        rsvd_clr[s][binv_pick_line] = 1'b1;
-        sent_set[s][binv_pick_line] = 1'b1;
+        rsvd_clr[s] = binv_cand_oh[s];
+        sent_set[s] = binv_cand_oh[s];
       end
     end
   end

@@ -118,6 +118,7 @@ module aeg_rqt (
 
   localparam N = AEG_RQT_N;
   localparam ID_W = AEG_RQT_W;
+  localparam ROWS = AEG_RQT_ROWS;
   localparam LINE_W = AEG_LINE_W;
   localparam SOCKS = AEG_SOCKS;
   localparam CNT_W = 8;
@@ -148,10 +149,37 @@ module aeg_rqt (
     end
   endfunction
 
+  // lowest set bit, with a log-depth prefix or
   function [N-1:0] lowest;
     input [N-1:0] vec;
+    integer d;
+    reg [N-1:0] acc;
     begin
-      lowest = vec & (~vec + {{(N - 1) {1'b0}}, 1'b1});
+      acc = vec;
+      for (d = 1; d < N; d = d + d) begin
+        acc = acc | (acc << d);
+      end
+      lowest = vec & ~(acc << 1);
+    end
+  endfunction
+
+  // home socket from pa[s+1:s], which is line address bit s-6
+  localparam [5:0] LINE_SHIFT = 6'd6;
+
+  function [1:0] home_of;
+    input [LINE_W-1:0] addr;
+    input [5:0] shift;
+    input [7:0] map;
+    reg [1:0] sel;
+    integer k;
+    begin
+      sel = 2'd0;
+      for (k = 0; k < LINE_W - 1; k = k + 1) begin
+        if (k[5:0] == shift - LINE_SHIFT) begin
+          sel = addr[k+:2];
+        end
+      end
+      home_of = map[{sel, 1'b0}+:2];
     end
   endfunction
 
@@ -177,6 +205,7 @@ module aeg_rqt (
   wire [N*2-1:0] trk_kind;
   wire [N-1:0] trk_own;
   wire [N*LINE_W-1:0] trk_addr;
+  wire [N*2-1:0] trk_home;
   wire [N-1:0] trk_fresh;
   wire [N-1:0] trk_looked;
   wire [N*AEG_WAY_W-1:0] trk_way;
@@ -208,6 +237,7 @@ module aeg_rqt (
   wire [N-1:0] in_ack;
   wire [N-1:0] in_mrg;
   wire [N-1:0] in_fixpend;
+  wire [N-1:0] fixpend_next;
   wire [N-1:0] in_done;
   wire [N-1:0] in_wbd;
   wire [N-1:0] in_wbdw;
@@ -223,17 +253,55 @@ module aeg_rqt (
   reg [CNT_W-1:0] cnt_wb_q;
   reg [CNT_W-1:0] cnt_bv_q;
 
+  // a source that draws beyond the reserves must leave one for each other such source
+  function [2:0] rooms;
+    input [CNT_W-1:0] rd;
+    input [CNT_W-1:0] wb;
+    input [CNT_W-1:0] bv;
+    reg [CNT_W-1:0] free;
+    reg [CNT_W-1:0] wb_left;
+    reg [CNT_W-1:0] bv_left;
+    reg [CNT_W-1:0] over;
+    reg wb_done;
+    reg bv_done;
+    begin
+      free = POOL - rd - wb - bv;
+      wb_left = (wb < WB_RSV) ? WB_RSV - wb : {CNT_W{1'b0}};
+      bv_left = (bv < BV_RSV) ? BV_RSV - bv : {CNT_W{1'b0}};
+      over = free - wb_left - bv_left;
+      wb_done = (wb_left == {CNT_W{1'b0}});
+      bv_done = (bv_left == {CNT_W{1'b0}});
+      rooms[2] = (over >= ONE + {7'd0, wb_done} + {7'd0, bv_done});
+      rooms[1] = (free > bv_left);
+      rooms[0] = !bv_done || (over >= ONE + {7'd0, wb_done});
+    end
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // read by the bound checker only
   wire [CNT_W-1:0] free_cnt = POOL - cnt_rd_q - cnt_wb_q - cnt_bv_q;
   wire [CNT_W-1:0] wb_need = (cnt_wb_q < WB_RSV) ? WB_RSV - cnt_wb_q : {CNT_W{1'b0}};
   wire [CNT_W-1:0] bv_need = (cnt_bv_q < BV_RSV) ? BV_RSV - cnt_bv_q : {CNT_W{1'b0}};
-  wire [CNT_W-1:0] beyond = free_cnt - wb_need - bv_need;
-  wire wb_full = (wb_need == {CNT_W{1'b0}});
-  wire bv_full = (bv_need == {CNT_W{1'b0}});
+  wire [2:0] room_now = rooms(cnt_rd_q, cnt_wb_q, cnt_bv_q);
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // a source that draws beyond the reserves must leave one for each other such source
-  wire rd_room = (beyond >= ONE + {7'd0, wb_full} + {7'd0, bv_full});
-  wire wb_room = (free_cnt > bv_need);
-  wire bv_room = !bv_full || (beyond >= ONE + {7'd0, wb_full});
+  // room is registered from the counts after this cycle's acceptances, built for
+  // every mix of them. retirements of this cycle are seen one cycle later,
+  // which only withholds room.
+  reg [2:0] room_q;
+  wire [3*8-1:0] room_opt;
+  genvar m;
+  generate
+    for (m = 0; m < 8; m = m + 1) begin : g_room
+      assign room_opt[m*3+:3] = rooms(
+          cnt_rd_q + {7'd0, m[2]}, cnt_wb_q + {7'd0, m[1]}, cnt_bv_q + {7'd0, m[0]}
+      );
+    end
+  endgenerate
+
+  wire rd_room = room_q[2];
+  wire wb_room = room_q[1];
+  wire bv_room = room_q[0];
 
   wire hold_busy;
   assign llc_req_ready = init && cfg_req_enable && rd_room;
@@ -243,6 +311,14 @@ module aeg_rqt (
   wire rd_acc = llc_req_valid && llc_req_ready;
   wire wb_acc = llc_wb_valid && llc_wb_ready;
   wire bv_acc = biv_rsv_valid && rqt_rsv_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room_q <= 3'b111;
+    end else begin
+      room_q <= room_opt[{rd_acc, wb_acc, bv_acc}*3+:3];
+    end
+  end
 
   // free tracker picks, distinct whenever their sources may accept together
   wire [N-1:0] free_vec = ~trk_vld;
@@ -343,7 +419,8 @@ module aeg_rqt (
     end
   end
 
-  assign rqt_cancel_p1 = req_p1_q && dep_any[req_p1_id_q];
+  wire [ROWS-1:0] dep_rows = {{(ROWS - N) {1'b0}}, dep_any};
+  assign rqt_cancel_p1 = req_p1_q && dep_rows[req_p1_id_q];
   wire [N-1:0] cancel_oh = rqt_cancel_p1 ? decode(req_p1_id_q) : {N{1'b0}};
 
   // filter results
@@ -424,9 +501,19 @@ module aeg_rqt (
   end
   wire [SOCKS-1:0] res_sset = rfa_res_sset | fix_socks;
 
+  // any correction pending, registered from the trackers' next states
+  reg fixpend_any_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fixpend_any_q <= 1'b0;
+    end else begin
+      fixpend_any_q <= |fixpend_next;
+    end
+  end
+
   // the direct request path is closed while a correction is pending, to keep the
   // region search off the path into the home
-  wire res_direct = res_send && !(|in_fixpend);
+  wire res_direct = res_send && !fixpend_any_q;
 
   // park wake-ups
   reg [TICK_W-1:0] tick_q;
@@ -469,10 +556,35 @@ module aeg_rqt (
     end
   end
 
-  // back-invalidation outcomes
-  wire [N-1:0] fin_oh = biv_fin_valid ? decode(biv_fin_id) & in_bivw : {N{1'b0}};
-  wire [N-1:0] fin_dirty = biv_fin_dirty ? fin_oh : {N{1'b0}};
-  wire [N-1:0] fin_clean = biv_fin_dirty ? {N{1'b0}} : fin_oh;
+  // back-invalidation outcomes, one cycle after the llc answer reaches aeg_biv.
+  // a snoop answer for the same line comes at least one cycle later on the llc
+  // port, so its writeback search still meets this outcome or its tracker.
+  reg fin_valid_q;
+  reg [ID_W-1:0] fin_id_q;
+  reg fin_dirty_q;
+  reg [AEG_DATA_W-1:0] fin_data_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fin_valid_q <= 1'b0;
+      fin_id_q <= {ID_W{1'b0}};
+      fin_dirty_q <= 1'b0;
+    end else begin
+      fin_valid_q <= biv_fin_valid;
+      fin_id_q <= biv_fin_id;
+      fin_dirty_q <= biv_fin_dirty;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (biv_fin_valid && biv_fin_dirty) begin
+      fin_data_q <= biv_fin_data;
+    end
+  end
+
+  wire [N-1:0] fin_oh = fin_valid_q ? decode(fin_id_q) & in_bivw : {N{1'b0}};
+  wire [N-1:0] fin_dirty = fin_dirty_q ? fin_oh : {N{1'b0}};
+  wire [N-1:0] fin_clean = fin_dirty_q ? {N{1'b0}} : fin_oh;
 
   // writeback search, the line is taken by the first snoop that finds it
   wire wbq_fire = snp_wbq_valid && rqt_wbq_ready;
@@ -514,9 +626,9 @@ module aeg_rqt (
       .fill_read(fill_read),
       .fill_row(fill_row),
       .fill_rdata(fill_rdata),
-      .fin_write(|fin_dirty),
-      .fin_row(biv_fin_id),
-      .fin_data(biv_fin_data),
+      .fin_write(fin_valid_q && fin_dirty_q),
+      .fin_row(fin_id_q),
+      .fin_data(fin_data_q),
       .llc_write(wb_acc && (llc_wb_opc == AEG_LLC_WB_DIRTY)),
       .llc_row(wb_id),
       .llc_data(llc_wb_data),
@@ -615,10 +727,11 @@ module aeg_rqt (
   wire [ID_W-1:0] rsp_fire_id;
   wire fill_fire;
   wire [ID_W-1:0] fill_fire_id;
-  wire [N-1:0] rsp_cand = in_ack | (in_wbd & trk_given) | (rsp_grant ? wbd_data : {N{1'b0}});
+  wire [N-1:0] rsp_cand = in_ack | (in_wbd & trk_given) | wbd_data;
 
   aeg_rqt_tx #(
       .N(N),
+      .ROWS(ROWS),
       .ID_W(ID_W),
       .LINE_W(LINE_W),
       .SOCKS(SOCKS),
@@ -628,9 +741,8 @@ module aeg_rqt (
       .clk(clk),
       .rst_n(rst_n),
       .socket_id(socket_id),
-      .cfg_home_shift(cfg_home_shift),
-      .cfg_home_map(cfg_home_map),
       .trk_addr(trk_addr),
+      .trk_home(trk_home),
       .trk_wb(trk_wbreq),
       .trk_own(trk_own),
       .trk_sset(trk_sset),
@@ -656,6 +768,7 @@ module aeg_rqt (
       .rsp_cand(rsp_cand),
       .rsp_is_wbd(in_wbd),
       .rsp_free(rsp_free),
+      .rsp_grant(rsp_grant),
       .rsp_read(rsp_read),
       .rsp_row(rsp_row),
       .wb_rdata(wb_rdata),
@@ -687,7 +800,10 @@ module aeg_rqt (
 
   // one read retires per cycle, and its set is woken
   wire done_any;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the set is taken with the one-hot pick
   wire [ID_W-1:0] done_id;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [N-1:0] done_oh;
 
   aeg_rqt_rr #(
@@ -703,7 +819,15 @@ module aeg_rqt (
       .onehot(done_oh)
   );
 
-  wire [BANKSET_W-1:0] done_bankset = trk_addr[done_id*LINE_W+REGION_LSB+:BANKSET_W];
+  reg [BANKSET_W-1:0] done_bankset;
+  integer b;
+  always @(*) begin
+    done_bankset = {BANKSET_W{1'b0}};
+    for (b = 0; b < N; b = b + 1) begin
+      done_bankset = done_bankset |
+          (trk_addr[b*LINE_W+REGION_LSB+:BANKSET_W] & {BANKSET_W{done_oh[b]}});
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -738,6 +862,11 @@ module aeg_rqt (
     end
   end
 
+  // home socket of each source, stored at acceptance
+  wire [1:0] rd_home = home_of(llc_req_addr, cfg_home_shift, cfg_home_map);
+  wire [1:0] wb_home = home_of(llc_wb_addr, cfg_home_shift, cfg_home_map);
+  wire [1:0] bv_home = home_of(biv_rsv_addr, cfg_home_shift, cfg_home_map);
+
   wire [SOCKS-1:0] bcast = cfg_members & ~({{(SOCKS - 1) {1'b0}}, 1'b1} << socket_id);
   wire res_merge = res_ours && (rfa_res_type == AEG_OP_MERGE);
   wire [AEG_RST_W-1:0] res_rstate = rfa_res_rstate;
@@ -762,6 +891,9 @@ module aeg_rqt (
           .wb_dirty(llc_wb_opc == AEG_LLC_WB_DIRTY),
           .wb_addr(llc_wb_addr),
           .rsv_addr(biv_rsv_addr),
+          .req_home(rd_home),
+          .wb_home(wb_home),
+          .rsv_home(bv_home),
           .cfg_epoch(cfg_epoch),
           .retire(retire_vec[i]),
           .dep_any(dep_any[i]),
@@ -825,6 +957,7 @@ module aeg_rqt (
           .kind_q(trk_kind[i*2+:2]),
           .own_q(trk_own[i]),
           .addr_q(trk_addr[i*LINE_W+:LINE_W]),
+          .home_q(trk_home[i*2+:2]),
           .fresh_q(trk_fresh[i]),
           .looked_q(trk_looked[i]),
           .way_q(trk_way[i*AEG_WAY_W+:AEG_WAY_W]),
@@ -832,6 +965,7 @@ module aeg_rqt (
           .mpres_q(trk_mpres[i*SOCKS+:SOCKS]),
           .obs_next(trk_obs_next[i*SOCKS+:SOCKS]),
           .fix_q(trk_fix[i]),
+          .fixpend_next(fixpend_next[i]),
           .hid_q(trk_hid[i*AEG_HOM_W+:AEG_HOM_W]),
           .gst_q(trk_gst[i*2+:2]),
           .replay_q(trk_replay[i]),

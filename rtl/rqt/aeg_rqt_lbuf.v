@@ -117,7 +117,9 @@ module aeg_rqt_lbuf #(
 
   // writeback read port, alternating when both want it
   reg prio_wbq_q;
-  wire wbq_wants = head_valid && head_hit && data_ok[head_row];
+  // padded to the row count, so no row passes the end
+  wire [ROWS-1:0] ok_rows = {{(ROWS - N) {1'b0}}, data_ok};
+  wire wbq_wants = head_valid && head_hit && ok_rows[head_row];
   wire wbq_grant = wbq_wants && (!rsp_wants || prio_wbq_q);
   assign rsp_grant = rsp_wants && (!wbq_wants || !prio_wbq_q);
 

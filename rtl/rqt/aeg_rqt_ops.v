@@ -95,6 +95,45 @@ module aeg_rqt_ops #(
 
   localparam [SOCKS-1:0] NO_SOCKS = {SOCKS{1'b0}};
 
+  // per-tracker records for the one-hot picks
+  localparam REC_W = LINE_W + 3 * SOCKS + 4;
+
+  wire [N*REC_W-1:0] trk_rec;
+
+  genvar i;
+  generate
+    for (i = 0; i < N; i = i + 1) begin : g_rec
+      assign trk_rec[i*REC_W+:REC_W] = {
+        trk_addr[i*LINE_W+:LINE_W],
+        trk_sset[i*SOCKS+:SOCKS],
+        trk_mpres[i*SOCKS+:SOCKS],
+        trk_obs[i*SOCKS+:SOCKS],
+        trk_kind[i*2+:2],
+        trk_own[i],
+        trk_fix[i]
+      };
+    end
+  endgenerate
+
+  function [REC_W-1:0] select;
+    input [N*REC_W-1:0] rec;
+    input [N-1:0] onehot;
+    integer k;
+    begin
+      select = {REC_W{1'b0}};
+      for (k = 0; k < N; k = k + 1) begin
+        select = select | (rec[k*REC_W+:REC_W] & {REC_W{onehot[k]}});
+      end
+    end
+  endfunction
+
+  localparam REC_OWN = 1;
+  localparam REC_KIND = 2;
+  localparam REC_OBS = 4;
+  localparam REC_MPRES = REC_OBS + SOCKS;
+  localparam REC_SSET = REC_MPRES + SOCKS;
+  localparam REC_ADDR = REC_SSET + SOCKS;
+
   // first lookups
   reg req_valid_q;
   reg [OP_W-1:0] req_op_q;
@@ -125,6 +164,11 @@ module aeg_rqt_ops #(
       .onehot(req_pick_oh)
   );
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  // each pick uses a few fields of the record
+  wire [REC_W-1:0] req_sel = select(trk_rec, req_pick_oh);
+  /* verilator lint_on UNUSEDSIGNAL */
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_valid_q <= 1'b0;
@@ -137,9 +181,9 @@ module aeg_rqt_ops #(
         req_id_q <= req_pick;
         req_op_q <= op_record(
             lookup_type(
-                trk_kind[req_pick*2+:2], trk_own[req_pick]
+                req_sel[REC_KIND+:2], req_sel[REC_OWN]
             ),
-            trk_addr[req_pick*LINE_W+:LINE_W],
+            req_sel[REC_ADDR+:LINE_W],
             req_pick,
             socket_id,
             NO_SOCKS,
@@ -205,6 +249,11 @@ module aeg_rqt_ops #(
       .onehot(rpl_pick_oh)
   );
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  // each pick uses a few fields of the record
+  wire [REC_W-1:0] rpl_sel = select(trk_rec, rpl_pick_oh);
+  /* verilator lint_on UNUSEDSIGNAL */
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rpl_valid_q <= 1'b0;
@@ -215,8 +264,8 @@ module aeg_rqt_ops #(
       if (rpl_any) begin
         rpl_id_q <= rpl_pick;
         rpl_op_q <= op_record(
-            trk_own[rpl_pick] ? AEG_OP_RD_OWN : AEG_OP_RD_SHARED,
-            trk_addr[rpl_pick*LINE_W+:LINE_W],
+            rpl_sel[REC_OWN] ? AEG_OP_RD_OWN : AEG_OP_RD_SHARED,
+            rpl_sel[REC_ADDR+:LINE_W],
             rpl_pick,
             socket_id,
             NO_SOCKS,
@@ -255,8 +304,12 @@ module aeg_rqt_ops #(
       .onehot(mrg_pick_oh)
   );
 
-  wire [SOCKS-1:0] pick_sset = trk_sset[mrg_pick*SOCKS+:SOCKS];
-  wire pick_fix = trk_fix[mrg_pick];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // each pick uses a few fields of the record
+  wire [REC_W-1:0] mrg_sel = select(trk_rec, mrg_pick_oh);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [SOCKS-1:0] pick_sset = mrg_sel[REC_SSET+:SOCKS];
+  wire pick_fix = mrg_sel[0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -267,12 +320,12 @@ module aeg_rqt_ops #(
       if (mrg_any) begin
         mrg_op_q <= op_record(
             AEG_OP_MERGE,
-            trk_addr[mrg_pick*LINE_W+:LINE_W],
+            mrg_sel[REC_ADDR+:LINE_W],
             mrg_pick,
             socket_id,
             pick_sset,
-            pick_fix ? pick_sset : trk_mpres[mrg_pick*SOCKS+:SOCKS],
-            pick_fix ? NO_SOCKS : trk_obs[mrg_pick*SOCKS+:SOCKS]
+            pick_fix ? pick_sset : mrg_sel[REC_MPRES+:SOCKS],
+            pick_fix ? NO_SOCKS : mrg_sel[REC_OBS+:SOCKS]
         );
       end
     end

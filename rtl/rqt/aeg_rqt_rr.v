@@ -13,12 +13,28 @@ module aeg_rqt_rr #(
 
   reg [N-1:0] mask_q;
 
+  // or of every lower bit, log depth
+  function [N-1:0] below;
+    input [N-1:0] vec;
+    integer d;
+    reg [N-1:0] acc;
+    begin
+      acc = vec;
+      for (d = 1; d < N; d = d + d) begin
+        acc = acc | (acc << d);
+      end
+      below = acc << 1;
+    end
+  endfunction
+
   wire [N-1:0] req_hi = req & mask_q;
   wire use_hi = |req_hi;
-  wire [N-1:0] req_sel = use_hi ? req_hi : req;
 
   assign any = |req;
-  assign onehot = req_sel & (~req_sel + {{(N - 1) {1'b0}}, 1'b1});
+  // both candidates in parallel, then the choice
+  wire [N-1:0] first_hi = req_hi & ~below(req_hi);
+  wire [N-1:0] first_all = req & ~below(req);
+  assign onehot = use_hi ? first_hi : first_all;
 
   integer k;
   always @(*) begin
@@ -35,7 +51,7 @@ module aeg_rqt_rr #(
     if (!rst_n) begin
       mask_q <= {N{1'b0}};
     end else if (advance && any) begin
-      mask_q <= ~((onehot << 1) -{{(N - 1) {1'b0}}, 1'b1});
+      mask_q <= below(onehot);
     end
   end
 

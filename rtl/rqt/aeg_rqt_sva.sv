@@ -38,6 +38,8 @@ module aeg_rqt_sva (
     /* verilator lint_on UNUSEDSIGNAL */
     input wire biv_fin_valid,
     input wire [6:0] biv_fin_id,
+    input wire fin_valid_q,
+    input wire [6:0] fin_id_q,
     input wire [95:0] is_rd,
     input wire [95:0] is_wb,
     input wire [95:0] is_bv,
@@ -52,7 +54,11 @@ module aeg_rqt_sva (
     input wire [7:0] cnt_bv_q,
     input wire [7:0] free_cnt,
     input wire [7:0] wb_need,
-    input wire [7:0] bv_need
+    input wire [7:0] bv_need,
+    input wire [2:0] room_q,
+    input wire [2:0] room_now,
+    input wire fixpend_any_q,
+    input wire [95:0] in_fixpend
 );
 
   localparam N = 96;
@@ -124,12 +130,24 @@ module aeg_rqt_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       lnk_rqt_valid && (in_opc == MSG_WB_GO) |-> in_comp[in_rid] && !is_rd[in_rid]);
 
+  // a back-invalidation outcome is taken the cycle after it is presented
   a_fin_expected :
   assert property (@(posedge clk) disable iff (!rst_n) biv_fin_valid |-> in_bivw[biv_fin_id]);
+
+  a_fin_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) fin_valid_q |-> in_bivw[fin_id_q]);
 
   // reserves and counts
   a_reserves :
   assert property (@(posedge clk) disable iff (!rst_n) free_cnt >= wb_need + bv_need);
+
+  // registered room never exceeds the room of the current counts
+  a_room_safe :
+  assert property (@(posedge clk) disable iff (!rst_n) (room_q & ~room_now) == 3'b000);
+
+  // the registered correction flag matches the trackers
+  a_fixpend :
+  assert property (@(posedge clk) disable iff (!rst_n) fixpend_any_q == (|in_fixpend));
 
   integer k;
   reg [7:0] pop_rd;

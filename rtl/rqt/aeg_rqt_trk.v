@@ -16,6 +16,9 @@ module aeg_rqt_trk #(
     input wire wb_dirty,
     input wire [LINE_W-1:0] wb_addr,
     input wire [LINE_W-1:0] rsv_addr,
+    input wire [1:0] req_home,
+    input wire [1:0] wb_home,
+    input wire [1:0] rsv_home,
     input wire cfg_epoch,
     input wire retire,
 
@@ -90,6 +93,7 @@ module aeg_rqt_trk #(
     output reg [1:0] kind_q,
     output reg own_q,
     output reg [LINE_W-1:0] addr_q,
+    output reg [1:0] home_q,
     output reg fresh_q,
     output reg looked_q,
     output reg [WAY_W-1:0] way_q,
@@ -97,6 +101,7 @@ module aeg_rqt_trk #(
     output reg [SOCKS-1:0] mpres_q,
     output wire [SOCKS-1:0] obs_next,
     output reg fix_q,
+    output wire fixpend_next,
     output reg [HID_W-1:0] hid_q,
     output reg [1:0] gst_q,
     output reg replay_q,
@@ -355,6 +360,11 @@ module aeg_rqt_trk #(
     end
   end
 
+  // correction pending in the next cycle
+  wire fix_now = fix_q && vld_q && ((st_q == ST_MRG) || (st_q == ST_MRGW));
+  wire mrg_done = vld_q && (st_q == ST_MRGW) && res && res_merge;
+  assign fixpend_next = !alloc && (mrg_done ? (!fix_q && (late_socks != NO_SOCKS)) : fix_now);
+
   assign in_line = vld_q && (st_q == ST_LINE);
   assign in_pipe = vld_q && (st_q == ST_PIPE);
   assign in_wake = vld_q && (st_q == ST_WAKE);
@@ -373,6 +383,7 @@ module aeg_rqt_trk #(
   always @(posedge clk) begin
     if (alloc) begin
       addr_q <= alloc_rd ? req_addr : (alloc_wb ? wb_addr : rsv_addr);
+      home_q <= alloc_rd ? req_home : (alloc_wb ? wb_home : rsv_home);
     end
   end
 

@@ -1,5 +1,6 @@
 module aeg_rqt_tx #(
     parameter N = 96,
+    parameter ROWS = 128,
     parameter ID_W = 7,
     parameter LINE_W = 42,
     parameter SOCKS = 4,
@@ -9,11 +10,10 @@ module aeg_rqt_tx #(
     input wire clk,
     input wire rst_n,
     input wire [1:0] socket_id,
-    input wire [5:0] cfg_home_shift,
-    input wire [7:0] cfg_home_map,
 
     // tracker fields
     input wire [N*LINE_W-1:0] trk_addr,
+    input wire [N*2-1:0] trk_home,
     input wire [N-1:0] trk_wb,
     input wire [N-1:0] trk_own,
     input wire [N*SOCKS-1:0] trk_sset,
@@ -43,6 +43,7 @@ module aeg_rqt_tx #(
     input wire [N-1:0] rsp_cand,
     input wire [N-1:0] rsp_is_wbd,
     output wire rsp_free,
+    input wire rsp_grant,
     output wire rsp_read,
     output wire [ID_W-1:0] rsp_row,
     input wire [DATA_W-1:0] wb_rdata,
@@ -93,23 +94,53 @@ module aeg_rqt_tx #(
     end
   endfunction
 
-  // home socket from pa[s+1:s], which is line address bit s-6
-  localparam [5:0] LINE_SHIFT = 6'd6;
+  // home of a lookup result, padded to a power of two so no id passes the end
+  wire [ROWS*2-1:0] home_rows = {{((ROWS - N) * 2) {1'b0}}, trk_home};
 
-  function [1:0] home_of;
-    input [LINE_W-1:0] addr;
-    input [5:0] shift;
-    input [7:0] map;
-    reg [1:0] sel;
+  // per-tracker records for the one-hot picks
+  localparam SEND_W = 2 + LINE_W + SOCKS + 3;
+  localparam RSP_W = 2 + LINE_W + AEG_HOM_W + 2;
+  localparam FILL_W = LINE_W + 2;
+  localparam REC_W = RSP_W;
+
+  wire [N*REC_W-1:0] send_rec;
+  wire [N*REC_W-1:0] rsp_rec;
+  wire [N*REC_W-1:0] fill_rec;
+
+  genvar i;
+  generate
+    for (i = 0; i < N; i = i + 1) begin : g_rec
+      assign send_rec[i*REC_W+:REC_W] = {
+        {(REC_W - SEND_W) {1'b0}},
+        trk_home[i*2+:2],
+        trk_addr[i*LINE_W+:LINE_W],
+        trk_sset[i*SOCKS+:SOCKS],
+        trk_wb[i],
+        trk_own[i],
+        trk_replay[i]
+      };
+      assign rsp_rec[i*REC_W+:REC_W] = {
+        trk_home[i*2+:2],
+        trk_addr[i*LINE_W+:LINE_W],
+        trk_hid[i*AEG_HOM_W+:AEG_HOM_W],
+        rsp_is_wbd[i],
+        trk_given[i]
+      };
+      assign fill_rec[i*REC_W+:REC_W] = {
+        {(REC_W - FILL_W) {1'b0}}, trk_addr[i*LINE_W+:LINE_W], trk_gst[i*2+:2]
+      };
+    end
+  endgenerate
+
+  function [REC_W-1:0] select;
+    input [N*REC_W-1:0] rec;
+    input [N-1:0] onehot;
     integer k;
     begin
-      sel = 2'd0;
-      for (k = 0; k < LINE_W - 1; k = k + 1) begin
-        if (k[5:0] == shift - LINE_SHIFT) begin
-          sel = addr[k+:2];
-        end
+      select = {REC_W{1'b0}};
+      for (k = 0; k < N; k = k + 1) begin
+        select = select | (rec[k*REC_W+:REC_W] & {REC_W{onehot[k]}});
       end
-      home_of = map[{sel, 1'b0}+:2];
     end
   endfunction
 
@@ -132,7 +163,7 @@ module aeg_rqt_tx #(
       res_sset,
       1'b0
   );
-  wire [1:0] res_dst = home_of(res_addr, cfg_home_shift, cfg_home_map);
+  wire [1:0] res_dst = home_rows[res_id*2+:2];
 
   wire direct = !req_valid_q && res_send;
   assign req_valid = req_valid_q || res_send;
@@ -162,11 +193,20 @@ module aeg_rqt_tx #(
       .onehot(send_pick_oh)
   );
 
-  wire [LINE_W-1:0] pick_addr = trk_addr[send_pick*LINE_W+:LINE_W];
-  wire [AEG_OPC_W-1:0] pick_opc = trk_wb[send_pick] ? AEG_MSG_WB_REQ :
-      (trk_own[send_pick] ? AEG_MSG_RD_OWN : AEG_MSG_RD_SHARED);
-  wire [SOCKS-1:0] pick_set = trk_wb[send_pick] ? NO_SOCKS : trk_sset[send_pick*SOCKS+:SOCKS];
-  wire pick_flg = !trk_wb[send_pick] && trk_replay[send_pick];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // records share one width
+  wire [REC_W-1:0] send_sel = select(send_rec, send_pick_oh);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [1:0] pick_home = send_sel[LINE_W+SOCKS+3+:2];
+  wire [LINE_W-1:0] pick_addr = send_sel[SOCKS+3+:LINE_W];
+  wire [SOCKS-1:0] pick_sset = send_sel[3+:SOCKS];
+  wire pick_wb = send_sel[2];
+  wire pick_own = send_sel[1];
+  wire pick_replay = send_sel[0];
+  wire [AEG_OPC_W-1:0] pick_opc = pick_wb ? AEG_MSG_WB_REQ :
+      (pick_own ? AEG_MSG_RD_OWN : AEG_MSG_RD_SHARED);
+  wire [SOCKS-1:0] pick_set = pick_wb ? NO_SOCKS : pick_sset;
+  wire pick_flg = !pick_wb && pick_replay;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -185,7 +225,7 @@ module aeg_rqt_tx #(
         req_msg_q <= msg_record(
             pick_opc, pick_addr, send_pick, NO_HID, socket_id, pick_set, pick_flg
         );
-        req_dst_q <= home_of(pick_addr, cfg_home_shift, cfg_home_map);
+        req_dst_q <= pick_home;
         req_id_q <= send_pick;
       end
     end
@@ -206,7 +246,7 @@ module aeg_rqt_tx #(
   wire rsp_any;
   wire [ID_W-1:0] rsp_pick;
   wire [N-1:0] rsp_pick_oh;
-  wire rsp_take = rsp_free && rsp_any;
+  wire rsp_take;
 
   aeg_rqt_rr #(
       .N(N),
@@ -221,20 +261,26 @@ module aeg_rqt_tx #(
       .onehot(rsp_pick_oh)
   );
 
-  wire [LINE_W-1:0] rsp_pick_addr = trk_addr[rsp_pick*LINE_W+:LINE_W];
-  wire rsp_pick_wbd = rsp_is_wbd[rsp_pick];
-  wire rsp_pick_given = trk_given[rsp_pick];
+  wire [REC_W-1:0] rsp_sel = select(rsp_rec, rsp_pick_oh);
+  wire [1:0] rsp_pick_home = rsp_sel[LINE_W+AEG_HOM_W+2+:2];
+  wire [LINE_W-1:0] rsp_pick_addr = rsp_sel[AEG_HOM_W+2+:LINE_W];
+  wire [AEG_HOM_W-1:0] rsp_pick_hid = rsp_sel[2+:AEG_HOM_W];
+  wire rsp_pick_wbd = rsp_sel[1];
+  wire rsp_pick_given = rsp_sel[0];
   wire [MSG_W-1:0] rsp_pick_msg = msg_record(
       rsp_pick_wbd ? AEG_MSG_WB_DATA : AEG_MSG_COMP_ACK,
       rsp_pick_addr,
       NO_RID,
-      trk_hid[rsp_pick*AEG_HOM_W+:AEG_HOM_W],
+      rsp_pick_hid,
       2'd0,
       NO_SOCKS,
       rsp_pick_wbd && rsp_pick_given
   );
 
-  assign rsp_read = rsp_take && rsp_pick_wbd && !rsp_pick_given;
+  // a pick that reads the buffer waits for the read port
+  wire rsp_pick_read = rsp_pick_wbd && !rsp_pick_given;
+  assign rsp_take = rsp_free && rsp_any && (!rsp_pick_read || rsp_grant);
+  assign rsp_read = rsp_take && rsp_pick_read;
   assign rsp_row  = rsp_pick;
 
   always @(posedge clk or negedge rst_n) begin
@@ -245,12 +291,12 @@ module aeg_rqt_tx #(
       rsp_id_q <= {ID_W{1'b0}};
       rsp_from_buf_q <= 1'b0;
     end else if (rsp_free) begin
-      rsp_valid_q <= rsp_any;
-      if (rsp_any) begin
+      rsp_valid_q <= rsp_take;
+      rsp_from_buf_q <= rsp_read;
+      if (rsp_take) begin
         rsp_msg_q <= rsp_pick_msg;
-        rsp_dst_q <= home_of(rsp_pick_addr, cfg_home_shift, cfg_home_map);
-        rsp_id_q <= rsp_pick;
-        rsp_from_buf_q <= rsp_read;
+        rsp_dst_q <= rsp_pick_home;
+        rsp_id_q  <= rsp_pick;
       end
     end else begin
       rsp_from_buf_q <= 1'b0;
@@ -301,6 +347,11 @@ module aeg_rqt_tx #(
       .onehot(fill_pick_oh)
   );
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  // records share one width
+  wire [REC_W-1:0] fill_sel = select(fill_rec, fill_pick_oh);
+  /* verilator lint_on UNUSEDSIGNAL */
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_valid_q <= 1'b0;
@@ -312,8 +363,8 @@ module aeg_rqt_tx #(
       fill_valid_q <= fill_any;
       fill_from_buf_q <= fill_any;
       if (fill_any) begin
-        fill_addr_q  <= trk_addr[fill_pick*LINE_W+:LINE_W];
-        fill_state_q <= trk_gst[fill_pick*2+:2];
+        fill_addr_q  <= fill_sel[2+:LINE_W];
+        fill_state_q <= fill_sel[1:0];
         fill_id_q    <= fill_pick;
       end
     end else begin

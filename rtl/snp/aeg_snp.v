@@ -92,6 +92,7 @@ module aeg_snp (
 
   // smallest register file macro holds 64 rows
   localparam LINE_BUF_ROWS = 64;
+  localparam ROWS = 1 << AEG_SNP_W;
 
   // tracker records
   reg [TRK_STATE_W-1:0] trk_state_q[0:AEG_SNP_N-1];
@@ -102,6 +103,38 @@ module aeg_snp (
   reg trk_inv_q[0:AEG_SNP_N-1];
   reg [1:0] trk_found_q[0:AEG_SNP_N-1];
   reg trk_rpres_q[0:AEG_SNP_N-1];
+
+  // tracker records padded to a power of two, so no index passes the end
+  wire [ROWS*AEG_LINE_W-1:0] addr_rows;
+  wire [ROWS*AEG_HOM_W-1:0] hid_rows;
+  wire [ROWS*AEG_SOCK_W-1:0] soc_rows;
+  wire [ROWS*AEG_SOCK_W-1:0] home_rows;
+  wire [ROWS-1:0] inv_rows;
+  wire [ROWS*2-1:0] found_rows;
+  wire [ROWS-1:0] rpres_rows;
+
+  genvar r;
+  generate
+    for (r = 0; r < ROWS; r = r + 1) begin : g_row
+      if (r < AEG_SNP_N) begin : g_used
+        assign addr_rows[r*AEG_LINE_W+:AEG_LINE_W] = trk_addr_q[r];
+        assign hid_rows[r*AEG_HOM_W+:AEG_HOM_W] = trk_hid_q[r];
+        assign soc_rows[r*AEG_SOCK_W+:AEG_SOCK_W] = trk_soc_q[r];
+        assign home_rows[r*AEG_SOCK_W+:AEG_SOCK_W] = trk_home_q[r];
+        assign inv_rows[r] = trk_inv_q[r];
+        assign found_rows[r*2+:2] = trk_found_q[r];
+        assign rpres_rows[r] = trk_rpres_q[r];
+      end else begin : g_pad
+        assign addr_rows[r*AEG_LINE_W+:AEG_LINE_W] = {AEG_LINE_W{1'b0}};
+        assign hid_rows[r*AEG_HOM_W+:AEG_HOM_W] = {AEG_HOM_W{1'b0}};
+        assign soc_rows[r*AEG_SOCK_W+:AEG_SOCK_W] = {AEG_SOCK_W{1'b0}};
+        assign home_rows[r*AEG_SOCK_W+:AEG_SOCK_W] = {AEG_SOCK_W{1'b0}};
+        assign inv_rows[r] = 1'b0;
+        assign found_rows[r*2+:2] = 2'd0;
+        assign rpres_rows[r] = 1'b0;
+      end
+    end
+  endgenerate
 
   reg [AEG_SNP_N-1:0] trk_free;
   reg [AEG_SNP_N-1:0] trk_wbq_wait;
@@ -206,10 +239,10 @@ module aeg_snp (
   reg [AEG_OP_W-1:0] op_next;
   always @(*) begin
     op_next = {AEG_OP_W{1'b0}};
-    op_next[AEG_OP_TYPE_LSB+:AEG_OPT_W] = trk_inv_q[op_q_id] ? AEG_OP_SNP_INV : AEG_OP_SNP_SHARED;
-    op_next[AEG_OP_ADDR_LSB+:AEG_LINE_W] = trk_addr_q[op_q_id];
+    op_next[AEG_OP_TYPE_LSB+:AEG_OPT_W] = inv_rows[op_q_id] ? AEG_OP_SNP_INV : AEG_OP_SNP_SHARED;
+    op_next[AEG_OP_ADDR_LSB+:AEG_LINE_W] = addr_rows[op_q_id*AEG_LINE_W+:AEG_LINE_W];
     op_next[AEG_OP_ID_LSB+:AEG_RQT_W] = {{(AEG_RQT_W - AEG_SNP_W) {1'b0}}, op_q_id};
-    op_next[AEG_OP_SOC_LSB+:AEG_SOCK_W] = trk_soc_q[op_q_id];
+    op_next[AEG_OP_SOC_LSB+:AEG_SOCK_W] = soc_rows[op_q_id*AEG_SOCK_W+:AEG_SOCK_W];
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -293,8 +326,8 @@ module aeg_snp (
       llc_addr_q <= biv_binv_addr;
       llc_tag_q  <= biv_binv_tag;
     end else if (llc_load_snoop) begin
-      llc_opc_q  <= trk_inv_q[llc_q_id] ? AEG_LLC_SNP_INV : AEG_LLC_SNP_SHARED;
-      llc_addr_q <= trk_addr_q[llc_q_id];
+      llc_opc_q  <= inv_rows[llc_q_id] ? AEG_LLC_SNP_INV : AEG_LLC_SNP_SHARED;
+      llc_addr_q <= addr_rows[llc_q_id*AEG_LINE_W+:AEG_LINE_W];
       llc_tag_q  <= {1'b0, {TAG_PAD_W{1'b0}}, llc_q_id};
     end
   end
@@ -309,6 +342,7 @@ module aeg_snp (
   // then an llc response
   reg wbq_park_valid_q;
   reg [AEG_SNP_W-1:0] wbq_park_id_q;
+  reg [AEG_LINE_W-1:0] wbq_park_addr_q;
   reg wbq_park_any;
   reg [AEG_SNP_W-1:0] wbq_park_pick;
   always @(*) begin : b_park_pick
@@ -328,22 +362,54 @@ module aeg_snp (
   wire res_park = res_no_llc & ~wbq_port_free;
   wire wbq_park_fire = wbq_park_valid_q & rqt_wbq_ready;
 
-  // llc responses
-  wire rsp_binv = llc_snp_rsp_tag[TAG_BINV];
-  wire [AEG_SNP_W-1:0] rsp_id = llc_snp_rsp_tag[AEG_SNP_W-1:0];
-  wire rsp_dirty = (llc_snp_rsp_state == AEG_ST_M);
+  // llc responses are registered before use. binv and snoop answers take the
+  // same stage, so the order of answers for one line is kept.
+  reg rsp_valid_q;
+  reg rsp_binv_q;
+  reg [AEG_LLC_TAG_W-1:0] rsp_tag_q;
+  reg [1:0] rsp_state_q;
+  reg [AEG_DATA_W-1:0] rsp_data_q;
+  reg [AEG_LINE_W-1:0] rsp_addr_q;
+
+  wire [AEG_SNP_W-1:0] rsp_id = rsp_tag_q[AEG_SNP_W-1:0];
+  wire rsp_dirty = (rsp_state_q == AEG_ST_M);
   wire wbq_hit_write = rqt_wbq_valid & rqt_wbq_hit;
 
   // a dirty llc response and a search hit would both write the line buffer
   wire rsp_snoop_ok = wbq_port_free & ~res_no_llc & ~(rsp_dirty & wbq_hit_write);
-  assign llc_snp_rsp_ready = rfa_init_done & (rsp_binv | rsp_snoop_ok);
+  wire rsp_take = rsp_valid_q & (rsp_binv_q | rsp_snoop_ok);
+  wire rsp_snoop = rsp_valid_q & ~rsp_binv_q & rsp_snoop_ok;
+  assign llc_snp_rsp_ready = rfa_init_done & (~rsp_valid_q | rsp_take);
   wire rsp_accept = llc_snp_rsp_valid & llc_snp_rsp_ready;
-  wire rsp_snoop = rsp_accept & ~rsp_binv;
+  wire [AEG_SNP_W-1:0] in_rsp_id = llc_snp_rsp_tag[AEG_SNP_W-1:0];
 
-  assign snp_biv_valid = rsp_accept & rsp_binv;
-  assign snp_biv_tag   = llc_snp_rsp_tag;
-  assign snp_biv_state = llc_snp_rsp_state;
-  assign snp_biv_data  = llc_snp_rsp_data;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_valid_q <= 1'b0;
+      rsp_binv_q  <= 1'b0;
+      rsp_tag_q   <= {AEG_LLC_TAG_W{1'b0}};
+      rsp_state_q <= AEG_ST_I;
+    end else if (rsp_accept) begin
+      rsp_valid_q <= 1'b1;
+      rsp_binv_q  <= llc_snp_rsp_tag[TAG_BINV];
+      rsp_tag_q   <= llc_snp_rsp_tag;
+      rsp_state_q <= llc_snp_rsp_state;
+    end else if (rsp_take) begin
+      rsp_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rsp_accept) begin
+      rsp_data_q <= llc_snp_rsp_data;
+      rsp_addr_q <= addr_rows[in_rsp_id*AEG_LINE_W+:AEG_LINE_W];
+    end
+  end
+
+  assign snp_biv_valid = rsp_valid_q & rsp_binv_q;
+  assign snp_biv_tag   = rsp_tag_q;
+  assign snp_biv_state = rsp_state_q;
+  assign snp_biv_data  = rsp_data_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -357,29 +423,34 @@ module aeg_snp (
 
   always @(posedge clk) begin
     if (!wbq_park_valid_q) begin
-      wbq_park_id_q <= wbq_park_pick;
+      wbq_park_id_q   <= wbq_park_pick;
+      wbq_park_addr_q <= addr_rows[wbq_park_pick*AEG_LINE_W+:AEG_LINE_W];
     end
   end
 
-  reg [AEG_SNP_W-1:0] wbq_id;
+  reg [ AEG_SNP_W-1:0] wbq_id;
+  reg [AEG_LINE_W-1:0] wbq_addr;
   always @(*) begin
     if (wbq_park_valid_q) begin
-      wbq_id = wbq_park_id_q;
+      wbq_id   = wbq_park_id_q;
+      wbq_addr = wbq_park_addr_q;
     end else if (res_no_llc) begin
-      wbq_id = res_id;
+      wbq_id   = res_id;
+      wbq_addr = addr_rows[res_id*AEG_LINE_W+:AEG_LINE_W];
     end else begin
-      wbq_id = rsp_id;
+      wbq_id   = rsp_id;
+      wbq_addr = rsp_addr_q;
     end
   end
 
   assign snp_wbq_valid = wbq_park_valid_q | res_search | rsp_snoop;
   assign snp_wbq_id = wbq_id;
-  assign snp_wbq_addr = trk_addr_q[wbq_id];
+  assign snp_wbq_addr = wbq_addr;
 
   // line buffer for dirty data
   wire line_write = (rsp_snoop & rsp_dirty) | wbq_hit_write;
   wire [AEG_SNP_W-1:0] line_waddr = wbq_hit_write ? rqt_wbq_id : rsp_id;
-  wire [AEG_DATA_W-1:0] line_wdata = wbq_hit_write ? rqt_wbq_data : llc_snp_rsp_data;
+  wire [AEG_DATA_W-1:0] line_wdata = wbq_hit_write ? rqt_wbq_data : rsp_data_q;
   wire line_read;
   wire [AEG_SNP_W-1:0] line_raddr;
 
@@ -426,7 +497,7 @@ module aeg_snp (
       .count(rsp_q_count)
   );
 
-  wire out_dirty = (trk_found_q[rsp_q_id] == AEG_ST_M);
+  wire out_dirty = (found_rows[rsp_q_id*2+:2] == AEG_ST_M);
   assign line_read  = out_load & out_dirty;
   assign line_raddr = rsp_q_id;
 
@@ -435,10 +506,10 @@ module aeg_snp (
     out_msg_next = {AEG_MSG_W{1'b0}};
     out_msg_next[AEG_MSG_VLD] = 1'b1;
     out_msg_next[AEG_MSG_OPC_LSB+:AEG_OPC_W] = out_dirty ? AEG_MSG_SNP_DATA : AEG_MSG_SNP_RSP;
-    out_msg_next[AEG_MSG_ADDR_LSB+:AEG_LINE_W] = trk_addr_q[rsp_q_id];
-    out_msg_next[AEG_MSG_HID_LSB+:AEG_HOM_W] = trk_hid_q[rsp_q_id];
-    out_msg_next[AEG_MSG_ST_LSB+:2] = trk_found_q[rsp_q_id];
-    out_msg_next[AEG_MSG_FLG] = trk_rpres_q[rsp_q_id];
+    out_msg_next[AEG_MSG_ADDR_LSB+:AEG_LINE_W] = addr_rows[rsp_q_id*AEG_LINE_W+:AEG_LINE_W];
+    out_msg_next[AEG_MSG_HID_LSB+:AEG_HOM_W] = hid_rows[rsp_q_id*AEG_HOM_W+:AEG_HOM_W];
+    out_msg_next[AEG_MSG_ST_LSB+:2] = found_rows[rsp_q_id*2+:2];
+    out_msg_next[AEG_MSG_FLG] = rpres_rows[rsp_q_id];
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -455,7 +526,7 @@ module aeg_snp (
     if (out_load) begin
       out_id_q  <= rsp_q_id;
       out_msg_q <= out_msg_next;
-      out_dst_q <= trk_home_q[rsp_q_id];
+      out_dst_q <= home_rows[rsp_q_id*AEG_SOCK_W+:AEG_SOCK_W];
     end
   end
 
@@ -512,7 +583,7 @@ module aeg_snp (
         trk_found_q[i] <= AEG_ST_I;
         trk_rpres_q[i] <= rfa_res_region_pres;
       end else if (rsp_snoop && rsp_id == i[AEG_SNP_W-1:0]) begin
-        trk_found_q[i] <= llc_snp_rsp_state;
+        trk_found_q[i] <= rsp_state_q;
       end else if (wbq_hit_write && rqt_wbq_id == i[AEG_SNP_W-1:0]) begin
         trk_found_q[i] <= AEG_ST_M;
       end

@@ -38,6 +38,10 @@ module aeg_snp_sva (
     input logic [5:0] rqt_wbq_id,
     input logic rqt_wbq_hit,
 
+    input logic rsp_valid_q,
+    input logic rsp_take,
+    input logic [8:0] rsp_tag_q,
+
     input logic res_snoop,
     input logic [5:0] res_id,
     input logic wbq_hit_write,
@@ -130,6 +134,21 @@ module aeg_snp_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       llc_snp_rsp_valid && llc_snp_rsp_ready && !llc_snp_rsp_tag[8] |->
       (llc_snp_rsp_tag[7:6] == 2'b0) && (trk_state_q[rsp_id] == TRK_LLC));
+
+  // the response stage holds its answer until it is used
+  a_rsp_stage_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid_q && !rsp_take |=> rsp_valid_q && $stable(
+      rsp_tag_q
+  ));
+
+  a_rsp_stage_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid_q && !rsp_take |-> !llc_snp_rsp_ready);
+
+  a_rsp_stage_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_snoop |-> trk_state_q[rsp_tag_q[5:0]] == TRK_LLC);
 
   a_wbq_state :
   assert property (@(posedge clk) disable iff (!rst_n)
