@@ -19,6 +19,9 @@ the table only if it does not build or its line is gone, and later draws only
 add rows. The runner finds each line by its text, nearest to the recorded
 number, so edits elsewhere in a file do not move a fault.
 
+Rows 9 and 27 left the table when a timing change removed their lines, and
+rows 31 and 32 were drawn to replace them.
+
 ``make mutants`` runs every row whose fault is caught against its test. A
 fault counts as caught when the test reports FAIL or an assertion fires. A
 build error or a wall-clock time-out is not a catch.
@@ -26,7 +29,7 @@ build error or a wall-clock time-out is not a catch.
 Survivors
 ---------
 
-Twelve faults survive the tests as they stand. Each is either a gap in the
+Eleven faults survive the tests as they stand. Each is either a gap in the
 tests, listed here and in the known issues of the README, or equivalent.
 
 .. list-table:: Surviving faults
@@ -62,10 +65,6 @@ tests, listed here and in the known issues of the README, or equivalent.
      - aeg_lnk
      - The error source taken is all ones while no error is pending
      - Gap. No test injects link errors.
-   * - 9
-     - aeg_rqt
-     - The writeback line buffer is read for every CompAck as well
-     - Gap. The tests pass with it. Its effect has not been analysed.
    * - 10
      - aeg_biv
      - The sweep walk steps by zero

@@ -90,16 +90,19 @@ tools, and which step each one runs, are listed in `tools/README.rst`.
 | Lookups per clock, 70% requests and 30% snoops, four sockets | at least 0.85 | not measured yet | none yet |
 | Filtered snoops as a share of broadcast snoops, packet workload | at most 15% | not measured yet | none yet |
 | Longest acceptance stop at a mode change | at most 32 cycles | not measured yet | none yet |
-| Clock, ASAP7 slow corner | 600 MHz (1,667 ps) | missed, worst setup slack -887 ps | `make synth` |
+| Clock, ASAP7 slow corner | 600 MHz (1,667 ps) | missed, worst setup slack -230.9 ps after synthesis (493,664 cells); the synthesis tool's layout estimate meets it with 10 ps to spare | `make synth` |
 
 ## Known issues
 
-- Timing: `make synth` misses the 600 MHz clock at the slow corner, worst
-  setup slack -887 ps (477,078 cells). The worst paths run from the LLC snoop
-  response through the back-invalidation decode into the requester trackers,
-  from the home map through the requester's direct request path into the home
-  trackers, through the filter's replacement ranking, and through the link
-  transmit credit logic.
+- Timing: `make synth` misses the 600 MHz clock at the slow corner after two
+  rounds of fixes. The best figure is a worst setup slack of -230.9 ps (total
+  -93,225 ps) with ideal clocks and fan-out wire loads, down from -887 ps. The
+  failing paths per unit are: `aeg_rqt` -230.9 ps (tracker state through the
+  fill arbiter to the fill tracker number), `aeg_hom` -166.7 ps (the 48-entry
+  round-robin snoop arbiter, a linear chain), `aeg_lnk` -135.6 ps (transmit
+  class choice into the credit counters) and `aeg_snp` -15.4 ps (the late
+  `lnk_snp_rsp_ready` into the response register load). The other units meet
+  the clock.
 - The protocol models do not finish within the five-minute limit, so
   `make model` fails and proves nothing yet. Two counterexamples are
   confirmed (`doc/protocol_model.rst`).
@@ -118,5 +121,5 @@ tools, and which step each one runs, are listed in `tools/README.rst`.
   snoops and BackInvs, which the specification requires.
 - The requester's request channel is one queue for every home, so a request
   to a home without credits holds back requests to other homes.
-- Twelve of the thirty planted faults survive the tests (`doc/mutants.rst`),
+- Eleven of the thirty planted faults survive the tests (`doc/mutants.rst`),
   which shows gaps in the tests.
