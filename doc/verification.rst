@@ -118,6 +118,10 @@ LLC.
   unique over the run, and reports it to the reference model.
 * ``llc_rsp_ready`` and ``llc_snp_ready`` are random (60% in the random tests,
   70% otherwise), and ``llc_req`` and ``llc_wb`` are presented at random.
+* A BackInv can be given an extra delay (``binv_delay_min`` to
+  ``binv_delay_max`` cycles), and BackInv answers can be held until a set cycle
+  (``binv_not_before``). A snoop behind a held BackInv of its line is held
+  with it, because responses for one line never pass each other.
 
 The model also checks the bridge side of the port: every fill matches an
 outstanding read, no snoop opcode is reserved, no snoop tag is reused while
@@ -204,6 +208,12 @@ It receives events from the LLC models and from the bound monitors.
    * - Memory tags, homes and snoop tags
      - every transfer
      - As listed under Models
+
+The directed tests of corner cases also read an event log kept by the package:
+``llc_req`` transfers, serializations with their snoop sets, requests with the
+replay flag, CompAck with or without a fill, WbData with the cancelled flag,
+SnpData messages seen on a link, and fills. A test uses it to find out which
+outcome a race took and fails when the race did not happen.
 
 A request whose completion is later dropped for replay may break the snoop-set
 rule at its serialization point, because the replay rule exists to repair it.
@@ -314,11 +324,180 @@ Tests
      - 2
      - Checker self-test. A line the bridge never saw is added to an LLC, and
        the test passes only if the inclusion check reports it.
+   * - ``selftest_line_order``
+     - 3
+     - Checker self-test. ``backinv_meets_snoop`` with an LLC model that
+       carries out a BackInv before a later snoop of the line but returns the
+       snoop response first. The test passes only if a stale fill is
+       reported.
 
 Every test requires at least one fill, one snoop-set check and one request.
 The random tests and ``reset_traffic`` also require LLC snoops, replays, back-invalidations,
 inclusion checks and memory checks, and ``victim_backinv`` requires
 back-invalidations. A count of zero fails the test.
+
+Corner-case tests
+~~~~~~~~~~~~~~~~~
+
+These tests drive one race many times, with the link latency fixed at 20
+cycles and no link stalls where the timing between sockets matters, and use a
+fresh region for every trial. Each trial asserts the outcome that the
+interface specification allows, and each test fails when the race it is
+built for never happened. A, B and C are sockets 0, 1 and the last socket.
+
+.. list-table:: Corner-case tests
+   :header-rows: 1
+
+   * - Test
+     - Sockets
+     - What it covers
+   * - ``downgrade_race_2s``, ``downgrade_race_3s``
+     - 2, 3
+     - A holds a region Private and reads line x of it unsnooped while C reads
+       line y of it, homed at socket 1. C's read is issued from 60 cycles per
+       link hop before A's read to 120 cycles after it, in steps of 6 (30
+       trials with two sockets, 40 with three). Each trial ends in one of
+       three outcomes: A's read is replayed, and the replay must snoop every
+       other socket; A's read is ordered after C's snoop and its snoop set
+       holds C; or the two do not overlap, and A's fill must then come no
+       later than 60 cycles after C's snoop can have reached A. Every replay
+       must follow exactly one dropped completion. A replay and a read
+       ordered after the snoop are both required.
+   * - ``dr04_sweep``
+     - 2
+     - A's read of line y and C's read of the same line in a region Private at
+       A and homed at A. The first trial measures the cycles from C's read to
+       its serialization at A's home, then A's read is issued from 14 cycles
+       before to 11 cycles after that point, one cycle apart. Both a replay
+       and a read ordered after the snoop are required.
+   * - ``replay_count``
+     - 3
+     - Random traffic with 30% of reads to the socket's own regions. Replays
+       must be non-zero and equal to the dropped completions. The counts of
+       replays after an unsnooped serialization and after one that met dirty
+       data are printed.
+   * - ``backinv_meets_snoop``
+     - 3
+     - A holds two dirty lines in each of eight regions of one filter set
+       (homed at B). BackInv answers are delayed by 120 to 200 cycles. In four
+       rounds A fills a new region of the set, and once the victim shows in a
+       slot, C reads one of its dirty lines while A reads another line of
+       the victim region and, once the BackInv has taken it, the dirty line
+       again. The snoop from C must queue behind the BackInv at A's LLC, be
+       answered I, and C's fill must carry A's data.
+   * - ``dr02_given``
+     - 3
+     - A holds x dirty (homed at B). B sends RdOwn x and C RdShared x while A
+       evicts x with WbDirty 0 to 11 cycles later. A's WbData must be
+       cancelled exactly when A gave its data to a snoop, A gives it at most
+       once, and memory must hold the last value. At least one trial must
+       have C serialized with A in its snoop set before A's WbData.
+   * - ``dr01_dirty_replay``
+     - 3
+     - A's entry is Shared with B, B holds y in M, and A sends RdOwn y with
+       snoop set {B} while C reads z of the region (homed at C) from 10 cycles
+       before to 62 cycles after. A replayed RdOwn must fill with B's value,
+       memory must hold it, and at least one replay must follow a
+       serialization that met the dirty line.
+   * - ``dr06_backinv_dirty``
+     - 3
+     - Eight regions of one set with six dirty lines each at A. Three more
+       regions are filled while B and C read lines of the old regions, so
+       victims with six dirty lines are back-invalidated while reads and
+       snoops go on. The test must drain, memory must match after the final
+       flush, and at least one victim must have had more than four dirty
+       lines.
+   * - ``mc6_pin``
+     - 2
+     - Seven ways of a set hold a region with two lines each, then two misses
+       of new regions of that set are accepted one cycle apart. The first
+       takes the invalid way and must keep it, the second must evict one of
+       the older regions (exactly two BackInvs), and both entries must hold
+       their lines. Six trials.
+   * - ``mc8_wake``
+     - 2
+     - Twelve misses in one set fill the ways and all four slots, whose
+       BackInv answers are held. A thirteenth miss is issued and the answers
+       are released from 0 to 11 cycles after it. The miss must leave the
+       requester within 100 cycles of the first slot freeing, well short of
+       the 256-cycle re-entry. Twelve trials.
+   * - ``llc_order``
+     - 3
+     - Random traffic with LLC snoop answers delayed by up to 150 cycles,
+       BackInv by up to 250, and returned in random order across lines and in
+       order for one line. At least one response must pass an older one.
+       Ends with the flush and the final memory check.
+
+The scenarios of the protocol model map onto these tests as follows. MC-1 is
+``backinv_meets_snoop``, MC-2 is ``dr02_given``, MC-3 is
+``dr01_dirty_replay``, MC-6 is ``mc6_pin``, MC-7 is ``dr04_sweep`` and MC-8 is
+``mc8_wake``. MC-6, MC-7 and MC-8 are pipeline races, so the tests see only
+their outcome at the ports and cannot tell which pipeline stage acted. MC-4
+and MC-5 need leave, join and the lone reset of a socket, which the testbench
+does not drive yet.
+
+Register, link error and mode tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests live in ``dv/tb/tb_tests_modes.svh``, which is included in
+``tb_top``. The link model can put a test's flits on the receive side of a
+bridge port. It inserts them only between messages, never between a header
+flit and its data flits.
+
+.. list-table:: Register, link error and mode tests
+   :header-rows: 1
+
+   * - Test
+     - Sockets
+     - What it covers
+   * - ``regs``
+     - 3
+     - Every register is read in the first cycles after reset and must hold
+       its reset value (``MEMBERS`` equal to ``socket_present``, the first
+       counter 0, ``STATUS`` and ``LINK_STATUS`` 0). After the walk
+       ``STATUS`` must read ``INIT_DONE`` alone and ``LINK_STATUS`` every member
+       port. On every bridge, ``HOME``, ``MODE_SHADOW``, ``REQ_EN`` and
+       ``IRQ_EN`` are written one byte lane at a time, and the other lanes
+       must keep their values. ``pslverr`` with every register unchanged is
+       required for ``HOME.SHIFT`` of 0, 11, 47 and 63, a ``WAY_MASK`` of 0,
+       a write to each read-only register and to the first counter, and any
+       access to four unmapped addresses. A read presented with ``REQ_EN``
+       clear must not be accepted for 400 cycles and must complete once it is
+       set. ``PREV_EPOCH_DRAINED`` is not checked at reset.
+   * - ``link_errors``
+     - 2
+     - After random traffic, socket 0 port 0 receives a flit of type 3, a
+       header with opcode 8 and a read credit return of 7 on full credits.
+       ``ERR_STATUS`` must then read ``FLIT`` and ``CREDIT``, ``ERR_INFO``
+       must keep the first error, and ``irq`` must follow ``ERR_STATUS &
+       IRQ_EN`` over eight enable values. Write-1-to-clear is checked per bit.
+       Opcode 12, snoop and writeback credit overflows and a flit of type 0
+       are then injected one at a time, each captured after a clear
+       (``ERR_INFO`` code is the ``ERR_STATUS`` bit number, and for a
+       reserved opcode also the opcode and line address). Six more malformed
+       flits are injected between the flits of live traffic. Socket 1 must
+       report nothing, and traffic before, during and after must pass every
+       check.
+   * - ``way_mask_reduce``
+     - 2
+     - Each socket fills one filter set with eight regions. Under random
+       traffic, both bridges apply a ``WAY_MASK`` of 0x0F. ``MODE_ACTIVE``
+       must show the new mask with the epoch flipped, ``STATUS`` must show
+       ``SWEEP_BUSY`` and then clear it, and afterwards no filter bank may hold
+       a valid entry in ways 4 to 7. Six regions of a fresh set must then end
+       in ways 0 to 3 exactly. A mask of 0xFF applied on an idle system must
+       let eight regions of a fresh set fill all eight ways at once. The same
+       is done for a single way (0x20), then 0xFF is restored, with inclusion
+       and memory checked after each phase.
+   * - ``filter_toggle``
+     - 3
+     - Under random traffic, every bridge applies ``FILTER_EN`` 0 and later 1,
+       then 0 and 1 back to back. Every read accepted after its bridge showed
+       broadcast mode and serialized before the APPLY that ends it must carry
+       the snoop set of every other socket. After the filter returns, some
+       reads must snoop fewer sockets. The epoch must flip on every APPLY, and
+       at least one back-to-back APPLY must show ``APPLY_PENDING`` while the
+       previous epoch drains.
 
 Cover points
 ------------
@@ -348,13 +527,36 @@ The ``COVER`` line reports the following counts.
      - A WbData sent with the cancelled flag
    * - ``granted_s``, ``granted_e``
      - Fills granted S and E
+   * - ``race_replay``
+     - A replay whose dropped serialization had an empty snoop set
+   * - ``race_ordered``
+     - A raced read whose snoop set held the snooping socket
+   * - ``sweep_points``
+     - Trials of the race sweeps
+   * - ``snoop_behind_binv``
+     - A snoop accepted by an LLC while a BackInv of its line was pending
+   * - ``snoop_after_dirty_binv``
+     - A snoop answered I right after a BackInv of its line answered M
+   * - ``given_twice``
+     - A cancelled WbData after at least two reads snooped its socket
+   * - ``dirty_replay``
+     - A replay whose dropped serialization met another socket's line in M
+   * - ``binv_dirty_over4``
+     - A victim region with more than four lines in M at its first BackInv
+   * - ``same_set_pair``
+     - Two misses of one set accepted within two cycles
+   * - ``slot_wake``
+     - A slot freed within 12 cycles of a miss that needed it
+   * - ``rsp_reordered``
+     - An LLC response returned ahead of an older snoop of another line
 
 Not covered
 -----------
 
-The testbench does not yet change run-time modes (filter enable, way mask,
-join and leave), inject malformed flits or credit errors on the links, or
-reset one socket alone. The cover point ``snoop_held_cycles`` has stayed at
+The testbench does not yet drive join and leave, a header flit before a port
+is up, an initialization flit with the wrong socket number, or a reset of one
+socket alone. The event counters are only read, because the specification
+does not list them. The cover point ``snoop_held_cycles`` has stayed at
 zero in every run so far, because the bridge accepts ``llc_wb`` before a
 snoop to the same line falls due, so the rule that holds a snoop behind a
 presented eviction is kept by the model but not exercised.

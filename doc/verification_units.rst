@@ -163,6 +163,12 @@ Tests
        and a SnpInv directly behind a miss
    * - ``sweep``
      - Departure, way-mask and flush sweeps, with a pinned entry
+   * - ``tie_break``
+     - Sixteen replacements in a set whose eight ways all hold regions with no
+       lines, and twelve in a set where two regions with one line tie below
+       the rest. The rotating tie-break is only required to move, so each
+       series must pick more than one way (both ways in the second). The
+       order of the picks is printed.
    * - ``random``
      - 100,000 cycles of every op type over four sets with random pins, slots
        and cancels

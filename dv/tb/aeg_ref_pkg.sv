@@ -30,6 +30,27 @@ package aeg_ref_pkg;
     longint cycle;
   } ser_rec_t;
 
+  // events kept for the directed tests
+  typedef enum int {
+    EV_LLC_REQ,
+    EV_SER,
+    EV_REQ,
+    EV_ACK,
+    EV_WB_DATA,
+    EV_SNP_DATA,
+    EV_FILL
+  } ev_kind_t;
+
+  typedef struct {
+    ev_kind_t kind;
+    int sock;
+    int home;
+    line_t addr;
+    bit flag;
+    bit [3:0] sset;
+    longint cycle;
+  } ev_t;
+
   // system setup
   int num_socks = 2;
   int unsigned seed = 1;
@@ -51,6 +72,9 @@ package aeg_ref_pkg;
   int own_pool_pct = 60;
   int conflict_pct = 12;
   int snp_keep_pct = 50;
+  int binv_delay_min = 0;
+  int binv_delay_max = 0;
+  longint binv_not_before = 0;
 
   // memory model and link settings
   int mem_ready_pct = 75;
@@ -93,9 +117,20 @@ package aeg_ref_pkg;
   bit [3:0] last_ser_sset;
   bit last_ser_opc;
 
+  // open writebacks: reads by other sockets that snoop the writer and are not yet filled
+  int wb_open[MAX_SOCKS][line_t];
+
+  // snoop set and dirty holder at the latest serialization of every read
+  bit [3:0] ser_sset[MAX_SOCKS][line_t];
+  bit ser_dirty[MAX_SOCKS][line_t];
+
+  ev_t ev_log[$];
+  bit ev_on = 0;
+
   bit trace = 0;
 
-  // checker self-test: 1 corrupts the golden value, 2 hides snoop-set bits
+  // checker self-test: 1 corrupts the golden value, 2 hides snoop-set bits, 3 lets the llc
+  // model answer a snoop ahead of the BackInv of its line
   int inject = 0;
 
   // counters
@@ -124,6 +159,17 @@ package aeg_ref_pkg;
   longint cov_unsnooped = 0;
   longint cov_wb_cancelled = 0;
   longint cov_snoop_held = 0;
+  longint cov_race_replay = 0;
+  longint cov_race_ordered = 0;
+  longint cov_snoop_behind_binv = 0;
+  longint cov_snoop_after_dirty_binv = 0;
+  longint cov_sweep_points = 0;
+  longint cov_given_twice = 0;
+  longint cov_dirty_replay = 0;
+  longint cov_binv_dirty_over4 = 0;
+  longint cov_same_set_pair = 0;
+  longint cov_slot_wake = 0;
+  longint cov_rsp_reordered = 0;
 
   // own generator, so every run of one seed is the same
   longint unsigned rng_state = 64'h2545f4914f6cdd1d;
@@ -158,6 +204,49 @@ package aeg_ref_pkg;
   function automatic void error(string text);
     errors++;
     if (errors <= 20) $display("ERROR cycle=%0d %s", cycle, text);
+  endfunction
+
+  function automatic void log_event(ev_kind_t kind, int sock, int home, line_t addr, bit flag,
+                                    bit [3:0] sset);
+    ev_t entry;
+    if (!ev_on) return;
+    entry.kind = kind;
+    entry.sock = sock;
+    entry.home = home;
+    entry.addr = addr;
+    entry.flag = flag;
+    entry.sset = sset;
+    entry.cycle = cycle;
+    ev_log.push_back(entry);
+  endfunction
+
+  // events of one kind, socket and line (-1 for any socket), from a given cycle on
+  function automatic int count_events(ev_kind_t kind, int sock, line_t addr, int flag = -1,
+                                      longint from = 0);
+    int count;
+    count = 0;
+    foreach (ev_log[i]) begin
+      if (ev_log[i].kind != kind || ev_log[i].addr != addr || ev_log[i].cycle < from) continue;
+      if (sock >= 0 && ev_log[i].sock != sock) continue;
+      if (flag >= 0 && ev_log[i].flag != flag) continue;
+      count++;
+    end
+    return count;
+  endfunction
+
+  // the first such event, or a copy with cycle -1
+  function automatic ev_t find_event(ev_kind_t kind, int sock, line_t addr, int flag = -1,
+                                     longint from = 0);
+    ev_t none;
+    foreach (ev_log[i]) begin
+      if (ev_log[i].kind != kind || ev_log[i].addr != addr || ev_log[i].cycle < from) continue;
+      if (sock >= 0 && ev_log[i].sock != sock) continue;
+      if (flag >= 0 && ev_log[i].flag != flag) continue;
+      return ev_log[i];
+    end
+    none.kind = kind;
+    none.cycle = -1;
+    return none;
   endfunction
 
   function automatic region_t region_of(line_t addr);
@@ -299,6 +388,7 @@ package aeg_ref_pkg;
     end
     clear_onway(sock, addr);
     install(sock, addr, st, data);
+    log_event(EV_FILL, sock, -1, addr, st == ST_S, 4'd0);
     swmr(addr, "fill");
   endfunction
 
@@ -324,8 +414,14 @@ package aeg_ref_pkg;
 
   // eviction accepted on llc_wb
   function automatic void evicted(int sock, line_t addr, bit dirty);
-    if (dirty) wb_dirty++;
-    else evict_clean++;
+    if (dirty) begin
+      wb_dirty++;
+      wb_open[sock][addr] = 0;
+      for (int s = 0; s < num_socks; s++)
+        if (s != sock && ser_rec[s].exists(addr) && ser_sset[s][addr][sock]) wb_open[sock][addr]++;
+    end else begin
+      evict_clean++;
+    end
     remove(sock, addr);
   endfunction
 
@@ -361,6 +457,13 @@ package aeg_ref_pkg;
     end
     if (ser_rec[rsoc].exists(addr) && ser_rec[rsoc][addr].violation) ser_violations_dropped++;
     ser_rec[rsoc][addr] = rec;
+    ser_sset[rsoc][addr] = sset;
+    ser_dirty[rsoc][addr] = 0;
+    for (int s = 0; s < num_socks; s++) begin
+      if (s != rsoc && state_of(s, addr) == ST_M) ser_dirty[rsoc][addr] = 1;
+      if (s != rsoc && sset[s] && wb_open[s].exists(addr)) wb_open[s][addr]++;
+    end
+    log_event(EV_SER, rsoc, home, addr, rd_own, sset);
     last_ser_home = home;
     last_ser_addr = addr;
     last_ser_rsoc = rsoc;
@@ -381,15 +484,30 @@ package aeg_ref_pkg;
 
   // a CompAck for a completion that was not filled means it was dropped
   function automatic void comp_ack(int sock, line_t addr);
+    log_event(EV_ACK, sock, -1, addr, onway[sock].exists(addr), 4'd0);
     if (onway[sock].exists(addr)) begin
       dropped++;
       clear_onway(sock, addr);
     end
   endfunction
 
-  function automatic void request_sent(int sock, bit replay);
+  // a replay after an unsnooped serialization repairs a region downgrade race, and one after a
+  // serialization that met a dirty holder must read the data that holder gave up
+  function automatic void request_sent(int sock, line_t addr, bit rd_own, bit replay);
     requests++;
-    if (replay) replays++;
+    log_event(EV_REQ, sock, -1, addr, replay, 4'(rd_own));
+    if (!replay) return;
+    replays++;
+    if (ser_sset[sock].exists(addr) && ser_sset[sock][addr] == 0) cov_race_replay++;
+    if (ser_dirty[sock].exists(addr) && ser_dirty[sock][addr]) cov_dirty_replay++;
+  endfunction
+
+  // WbData sent, cancelled when a snoop took the data
+  function automatic void wb_data_sent(int sock, line_t addr, bit cancelled);
+    log_event(EV_WB_DATA, sock, -1, addr, cancelled, 4'd0);
+    if (cancelled) cov_wb_cancelled++;
+    if (cancelled && wb_open[sock].exists(addr) && wb_open[sock][addr] >= 2) cov_given_twice++;
+    wb_open[sock].delete(addr);
   endfunction
 
   function automatic void reset_model();
@@ -400,6 +518,9 @@ package aeg_ref_pkg;
       onway[s].delete();
       region_onway[s].delete();
       ser_rec[s].delete();
+      ser_sset[s].delete();
+      ser_dirty[s].delete();
+      wb_open[s].delete();
       cmd_q[s].delete();
     end
     golden = memory;

@@ -28,6 +28,11 @@ module aeg_tb_link #(
   int data_flits;
   int queued;
 
+  // flits put on rx by a test, only between the flits of one message
+  logic [255:0] inject_q[$];
+  int rx_data_left;
+  int injected;
+
   // count snoop messages and check header fields
   function automatic void observe(logic [255:0] flit);
     if (data_flits != 0) begin
@@ -45,11 +50,26 @@ module aeg_tb_link #(
       if (!slot[0]) continue;
       case (slot[4:1])
         4'd3, 4'd4: snoop_msgs++;
-        4'd9, 4'd10, 4'd11: data_flits += 2;
+        4'd9, 4'd11: data_flits += 2;
+        4'd10: begin
+          data_flits += 2;
+          log_event(EV_SNP_DATA, SRC, DST, slot[46:5], slot[67:66] == 2'd3, 4'd0);
+        end
         4'd0, 4'd1, 4'd2, 4'd5, 4'd6, 4'd7: ;
         default: error($sformatf("link %0d->%0d message with reserved opcode %0d", SRC, DST, slot[4:1]));
       endcase
     end
+  endfunction
+
+  // data flits still to come after this flit
+  function automatic int data_after(logic [255:0] flit, int left);
+    int count;
+    if (left != 0) return left - 1;
+    if (flit[1:0] != 2'd1) return 0;
+    count = 0;
+    for (int k = 0; k < 3; k++)
+      if (flit[2+80*k] && flit[2+80*k+1+:4] inside {4'd9, 4'd10, 4'd11}) count += 2;
+    return count;
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
@@ -61,6 +81,8 @@ module aeg_tb_link #(
       last_due = 0;
       stall_left = 0;
       data_flits = 0;
+      inject_q.delete();
+      rx_data_left = 0;
     end else if (active) begin
       if (tx_valid && tx_ready) begin
         entry_t entry;
@@ -74,9 +96,14 @@ module aeg_tb_link #(
       end
 
       if (!rx_valid || rx_ready) begin
-        if (queue.size() != 0 && queue[0].due <= cycle) begin
+        if (inject_q.size() != 0 && rx_data_left == 0) begin
+          rx_valid <= 1'b1;
+          rx_flit <= inject_q.pop_front();
+          injected++;
+        end else if (queue.size() != 0 && queue[0].due <= cycle) begin
           rx_valid <= 1'b1;
           rx_flit <= queue[0].flit;
+          rx_data_left = data_after(queue[0].flit, rx_data_left);
           void'(queue.pop_front());
         end else begin
           rx_valid <= 1'b0;

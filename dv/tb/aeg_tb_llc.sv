@@ -44,6 +44,9 @@ module aeg_tb_llc #(
     line_t addr;
     logic [1:0] opc;
     longint due;
+    bit done;
+    bit [1:0] found;
+    data_t data;
   } snoop_t;
 
   bit read_out[line_t];
@@ -52,6 +55,8 @@ module aeg_tb_llc #(
   bit in_victim[line_t];
   snoop_t snoops[$];
   bit tag_busy[512];
+  bit binv_dirty[line_t];
+  bit binv_burst[region_t];
 
   int reads_outstanding;
   int victims_pending;
@@ -161,16 +166,18 @@ module aeg_tb_llc #(
   // answer the oldest snoop of a line once its delay has passed
   function automatic void answer_snoop(bit wb_blocked, line_t wb_line);
     int eligible[$];
-    bit seen[line_t];
+    int seen[line_t];
     snoop_t snoop;
     int pick;
     bit [1:0] found;
     bit [1:0] next;
     data_t data;
     foreach (snoops[i]) begin
-      if (seen.exists(snoops[i].addr)) continue;
-      seen[snoops[i].addr] = 1;
+      // the self-test answers a snoop ahead of the BackInv of its line
+      if (seen.exists(snoops[i].addr) && !(inject == 3 && seen[snoops[i].addr] == 2)) continue;
+      if (!seen.exists(snoops[i].addr)) seen[snoops[i].addr] = (snoops[i].opc == BACK_INV) ? 2 : 1;
       if (snoops[i].due > cycle) continue;
+      if (snoops[i].opc == BACK_INV && cycle < binv_not_before) continue;
       if (wb_blocked && snoops[i].addr == wb_line) begin
         cov_snoop_held++;
         continue;
@@ -180,9 +187,46 @@ module aeg_tb_llc #(
     if (eligible.size() == 0) return;
     pick = eligible[rnd() % eligible.size()];
     snoop = snoops[pick];
+    if (pick != 0) cov_rsp_reordered++;
     snoops.delete(pick);
     tag_busy[snoop.tag] = 0;
     found = state_of(SOCK, snoop.addr);
+
+    // the self-test carries out the older BackInv first and returns its response later
+    if (inject == 3 && snoop.opc != BACK_INV) begin
+      foreach (snoops[i]) begin
+        if (i >= pick || snoops[i].addr != snoop.addr || snoops[i].opc != BACK_INV || snoops[i].done)
+          continue;
+        snoops[i].done = 1;
+        snoops[i].found = found;
+        snoops[i].data = (found == ST_M) ? held_data[SOCK][snoop.addr] : rnd_data();
+        if (found != ST_I) snooped(SOCK, snoop.addr, ST_I);
+        found = ST_I;
+      end
+    end
+    if (snoop.done) begin
+      llc_snp_rsp_valid <= 1'b1;
+      llc_snp_rsp_tag <= snoop.tag;
+      llc_snp_rsp_state <= snoop.found;
+      llc_snp_rsp_data <= snoop.data;
+      return;
+    end
+
+    // a snoop answered I behind a dirty BackInv of its line
+    if (snoop.opc == BACK_INV) begin
+      binv_dirty.delete(snoop.addr);
+      if (found == ST_M) foreach (snoops[i]) if (snoops[i].addr == snoop.addr) binv_dirty[snoop.addr] = 1;
+    end else if (binv_dirty.exists(snoop.addr)) begin
+      if (found == ST_I) cov_snoop_after_dirty_binv++;
+      binv_dirty.delete(snoop.addr);
+    end
+    if (snoop.opc == BACK_INV) begin
+      bit more;
+      more = 0;
+      foreach (snoops[i])
+        if (snoops[i].opc == BACK_INV && region_of(snoops[i].addr) == region_of(snoop.addr)) more = 1;
+      if (!more) binv_burst.delete(region_of(snoop.addr));
+    end
     data = rnd_data();
     next = ST_I;
     if (found == ST_M) data = held_data[SOCK][snoop.addr];
@@ -220,6 +264,8 @@ module aeg_tb_llc #(
       victims.delete();
       in_victim.delete();
       snoops.delete();
+      binv_dirty.delete();
+      binv_burst.delete();
       foreach (tag_busy[i]) tag_busy[i] = 0;
     end else begin
       bit req_free;
@@ -233,6 +279,7 @@ module aeg_tb_llc #(
         if (trace) $display("%0d s%0d llc_req own=%0d line=%h", cycle, SOCK, llc_req_opc, llc_req_addr);
         llc_req_valid <= 1'b0;
         reads_issued++;
+        log_event(EV_LLC_REQ, SOCK, -1, llc_req_addr, llc_req_opc, 4'd0);
       end
 
       wb_free = !llc_wb_valid || llc_wb_ready;
@@ -264,12 +311,34 @@ module aeg_tb_llc #(
           error($sformatf("s%0d llc snoop tag %h reused while outstanding", SOCK, llc_snp_tag));
         if (llc_rsp_valid && !llc_rsp_ready && llc_rsp_addr == llc_snp_addr)
           error($sformatf("s%0d snoop to line=%h while its fill is delivered", SOCK, llc_snp_addr));
-        if (llc_snp_opc == BACK_INV) backinv++;
+        if (llc_snp_opc == BACK_INV) begin
+          region_t region;
+          int dirty;
+          backinv++;
+          region = region_of(llc_snp_addr);
+          // count the dirty lines of a region when its first BackInv arrives
+          if (!binv_burst.exists(region)) begin
+            binv_burst[region] = 1;
+            dirty = 0;
+            foreach (held[SOCK][a]) if (region_of(a) == region && held[SOCK][a] == ST_M) dirty++;
+            if (dirty > 4) cov_binv_dirty_over4++;
+          end
+        end else begin
+          foreach (snoops[i])
+            if (snoops[i].addr == llc_snp_addr && snoops[i].opc == BACK_INV) begin
+              cov_snoop_behind_binv++;
+              break;
+            end
+        end
         tag_busy[llc_snp_tag] = 1;
         snoop.tag = llc_snp_tag;
         snoop.addr = llc_snp_addr;
         snoop.opc = llc_snp_opc;
+        snoop.done = 0;
+        snoop.found = ST_I;
+        snoop.data = '0;
         snoop.due = cycle + longint'(rnd_range(0, snp_delay_max));
+        if (llc_snp_opc == BACK_INV) snoop.due += longint'(rnd_range(binv_delay_min, binv_delay_max));
         snoops.push_back(snoop);
       end
 

@@ -1,3 +1,4 @@
++incdir+dv/tb
 dv/tb/aeg_ref_pkg.sv
 dv/tb/aeg_tb_llc.sv
 dv/tb/aeg_tb_mem.sv

@@ -844,6 +844,563 @@ module tb_top;
     end
   end
 
+  // corner cases
+
+  string test_counts = "";
+
+  // fixed link latency and no stalls, so the timing between sockets is repeatable
+  task automatic steady_links(int latency);
+    lnk_lat_min = latency;
+    lnk_lat_max = latency;
+    lnk_stall_pct = 0;
+  endtask
+
+  function automatic void push_read(int s, line_t addr, bit own);
+    cmd_q[s].push_back('{own ? CMD_RD_OWN : CMD_RD_SHARED, addr});
+  endfunction
+
+  task automatic wait_filled(int s, line_t addr, longint from);
+    longint start;
+    start = cycle;
+    while (count_events(EV_FILL, s, addr, -1, from) == 0 && cycle - start < 20_000)
+      @(posedge sock_clk[0]);
+    if (count_events(EV_FILL, s, addr, -1, from) == 0)
+      error($sformatf("s%0d read of line=%h got no fill", s, addr));
+  endtask
+
+  task automatic store_if_writable(int s, line_t addr);
+    if (state_of(s, addr) == ST_E || state_of(s, addr) == ST_M) store_line(s, addr);
+  endtask
+
+  function automatic bit [3:0] others(int s);
+    return 4'((1 << sock_count) - 1) & ~4'(1 << s);
+  endfunction
+
+  // serializations of a read since a cycle: the first and the last
+  function automatic void sers_of(int s, line_t addr, longint from, output ev_t first,
+                                  output ev_t last, output int count);
+    count = 0;
+    first.cycle = -1;
+    last.cycle = -1;
+    foreach (ev_log[i]) begin
+      if (ev_log[i].kind != EV_SER || ev_log[i].sock != s || ev_log[i].addr != addr) continue;
+      if (ev_log[i].cycle < from) continue;
+      if (count == 0) first = ev_log[i];
+      last = ev_log[i];
+      count++;
+    end
+  endfunction
+
+  // outcome of a read of socket a that raced a snoop from socket c in its region
+  int race_replayed = 0;
+  int race_ordered = 0;
+  int race_apart = 0;
+
+  // a read that was neither replayed nor ordered after the snoop must have had its completion
+  // before the snoop reached it, so its fill may come only a little after that
+  localparam int FILL_SLACK = 60;
+
+  task automatic classify_race(int a, int c, line_t addr, line_t c_addr, int snoop_latency,
+                               longint from, string what);
+    ev_t first;
+    ev_t last;
+    ev_t c_ser;
+    ev_t a_fill;
+    int count;
+    sers_of(a, addr, from, first, last, count);
+    c_ser = find_event(EV_SER, c, c_addr, -1, from);
+    a_fill = find_event(EV_FILL, a, addr, -1, from);
+    if (count == 0) begin
+      error($sformatf("%s: no serialization of s%0d line=%h", what, a, addr));
+    end else if (count_events(EV_REQ, a, addr, 1, from) != 0) begin
+      race_replayed++;
+      if (count < 2) error($sformatf("%s: replay of line=%h never serialized", what, addr));
+      else if (last.sset != others(a))
+        error($sformatf("%s: replay of line=%h snooped %b, expected every other socket %b", what,
+                        addr, last.sset, others(a)));
+    end else if (first.sset[c]) begin
+      race_ordered++;
+      cov_race_ordered++;
+    end else begin
+      race_apart++;
+      if (c_ser.cycle >= 0 && a_fill.cycle > c_ser.cycle + snoop_latency + FILL_SLACK)
+        error($sformatf("%s: s%0d read of line=%h unsnooped and not replayed, filled at %0d, snoop of s%0d serialized at %0d",
+                        what, a, addr, a_fill.cycle, c, c_ser.cycle));
+    end
+    if (trace)
+      $display("%s: sers=%0d first_sset=%b replays=%0d a_fill=%0d c_ser=%0d", what, count, first.sset,
+               count_events(EV_REQ, a, addr, 1, from), a_fill.cycle, c_ser.cycle);
+    if (count_events(EV_ACK, a, addr, 1, from) != count_events(EV_REQ, a, addr, 1, from))
+      error($sformatf("%s: line=%h has %0d dropped completions and %0d replays", what, addr,
+                      count_events(EV_ACK, a, addr, 1, from), count_events(EV_REQ, a, addr, 1, from)));
+  endtask
+
+  // region downgrade at A racing an unsnooped read of A, across a sweep of offsets
+  task automatic test_downgrade_race(int count);
+    int a;
+    int c;
+    setup_system(count);
+    ev_on = 1;
+    steady_links(20);
+    a = 0;
+    c = count - 1;
+    for (int t = 0; t < 10 + 10 * count; t++) begin
+      region_t region;
+      line_t x;
+      line_t y;
+      int offset;
+      longint start;
+      region = region_at(1, 400 + t);
+      x = line_at(region, 1);
+      y = line_at(region, 2);
+      read_line(a, line_at(region, 0), 0, GRANT_E);
+      drain("learn");
+      expect_entry(a, line_at(region, 0), RS_PRV, 0);
+
+      offset = -60 * (count - 1) + 6 * t + int'(rnd() % 6);
+      start = cycle;
+      if (offset < 0) begin
+        push_read(c, y, t % 2);
+        wait_cycles(-offset);
+        push_read(a, x, 0);
+      end else begin
+        push_read(a, x, 0);
+        wait_cycles(offset);
+        push_read(c, y, t % 2);
+      end
+      wait_filled(a, x, start);
+      wait_filled(c, y, start);
+      drain("race");
+      classify_race(a, c, x, y, 20, start, $sformatf("offset %0d", offset));
+      cov_sweep_points++;
+    end
+    test_counts = $sformatf("replayed=%0d ordered=%0d apart=%0d ", race_replayed, race_ordered, race_apart);
+    if (race_replayed == 0) error("no replay over the sweep");
+    if (race_ordered == 0) error("no read ordered after the snoop over the sweep");
+  endtask
+
+  // a snoop reaching A within a few cycles of A's own lookup of the region, and of the same line
+  task automatic test_dr04_sweep();
+    int a;
+    int c;
+    int delta;
+    a = 0;
+    c = 1;
+    setup_system(2);
+    ev_on = 1;
+    steady_links(20);
+    snp_delay_max = 0;
+    delta = -1;
+    for (int t = 0; t < 27; t++) begin
+      region_t region;
+      line_t y;
+      longint start;
+      int k;
+      region = region_at(0, 450 + t);
+      y = line_at(region, 7);
+      read_line(a, line_at(region, 0), 0, GRANT_E);
+      drain("learn");
+      expect_entry(a, line_at(region, 0), RS_PRV, 0);
+      start = cycle;
+      push_read(c, y, t % 3 == 0);
+      if (delta < 0) begin
+        // first pass measures the path from C's read to its serialization at A's home
+        wait_filled(c, y, start);
+        delta = int'(find_event(EV_SER, c, y, -1, start).cycle - start);
+        drain("calibration");
+        continue;
+      end
+      k = t - 15;
+      if (delta + k > 0) wait_cycles(delta + k);
+      push_read(a, y, t % 2);
+      wait_filled(c, y, start);
+      wait_filled(a, y, start);
+      drain("race");
+      classify_race(a, c, y, y, 0, start, $sformatf("offset %0d", k));
+      cov_sweep_points++;
+    end
+    test_counts = $sformatf("delta=%0d replayed=%0d ordered=%0d apart=%0d ", delta, race_replayed,
+                            race_ordered, race_apart);
+    if (race_replayed == 0) error("no replay over the sweep");
+    if (race_ordered == 0) error("no read ordered after the snoop over the sweep");
+  endtask
+
+  // random traffic that must replay, with every replay matched by a dropped completion
+  task automatic test_replay_count();
+    setup_system(3);
+    build_pools(3);
+    own_pool_pct = 30;
+    for (int p = 0; p < 2; p++) random_phase(3, 600, $sformatf("phase %0d", p));
+    check_memory(1);
+    test_counts = $sformatf("race_replays=%0d dirty_replays=%0d ", cov_race_replay, cov_dirty_replay);
+    if (replays == 0) error("no replay in a random run");
+    if (dropped != replays)
+      error($sformatf("%0d replays but %0d dropped completions", replays, dropped));
+  endtask
+
+  // BackInv of a dirty line held back while a remote snoop and a local read meet it
+  task automatic test_backinv_meets_snoop();
+    region_t regions[12];
+    bit seen[region_t];
+    int met;
+    setup_system(3);
+    ev_on = 1;
+    llc_capacity = 64;
+    snp_delay_max = 4;
+    for (int k = 0; k < 12; k++) regions[k] = region_at(1, 40) + 36'(k << 10);
+    for (int k = 0; k < 8; k++) begin
+      for (int j = 0; j < 2; j++) begin
+        read_line(0, line_at(regions[k], 2 * j), 1, GRANT_E);
+        store_line(0, line_at(regions[k], 2 * j));
+      end
+    end
+    drain("setup");
+    binv_delay_min = 120;
+    binv_delay_max = 200;
+    met = 0;
+    for (int r = 0; r < 4; r++) begin
+      region_t victim;
+      bit found;
+      line_t dirty[$];
+      longint start;
+      longint prior;
+      prior = cov_snoop_after_dirty_binv;
+      start = cycle;
+      push_read(0, line_at(regions[8 + r], 0), 1);
+
+      // the victim shows up in a slot
+      found = 0;
+      while (!found && cycle - start < 2000) begin
+        @(posedge sock_clk[0]);
+        for (int i = 0; i < 4; i++) begin
+          bit valid;
+          region_t region;
+          logic [63:0] pres;
+          slot_read(0, i, valid, region, pres);
+          if (valid && !seen.exists(region)) begin
+            found = 1;
+            victim = region;
+          end
+        end
+      end
+      if (!found) begin
+        error($sformatf("round %0d: no back-invalidation slot taken", r));
+        break;
+      end
+      seen[victim] = 1;
+      foreach (held[0][a]) if (region_of(a) == victim && held[0][a] == ST_M) dirty.push_back(a);
+      if (dirty.size() == 0) begin
+        error($sformatf("round %0d: victim region %h holds no dirty line", r, victim));
+        continue;
+      end
+
+      // remote snoop from C, local read of another line of the region at A
+      push_read(2, dirty[0], r % 2);
+      push_read(0, line_at(victim, 1 + 2 * r), 0);
+      fork
+        begin
+          while (state_of(0, dirty[0]) != ST_I && cycle - start < 5000) @(posedge sock_clk[0]);
+          push_read(0, dirty[0], 0);
+        end
+      join
+      wait_filled(2, dirty[0], start);
+      wait_filled(0, line_at(victim, 1 + 2 * r), start);
+      wait_filled(0, dirty[0], start);
+      drain($sformatf("round %0d", r));
+      check_inclusion($sformatf("round %0d", r));
+      if (cov_snoop_after_dirty_binv != prior) met++;
+      store_if_writable(0, line_at(regions[8 + r], 0));
+    end
+    check_memory(1);
+    test_counts = $sformatf("met=%0d snoop_behind_binv=%0d ", met, cov_snoop_behind_binv);
+    if (met == 0) error("no snoop was answered I behind a dirty BackInv");
+  endtask
+
+  // WbDirty at A waiting for WbGo while B and C read the line in turn
+  task automatic test_dr02_given();
+    int both;
+    setup_system(3);
+    ev_on = 1;
+    steady_links(20);
+    both = 0;
+    for (int t = 0; t < 10; t++) begin
+      line_t x;
+      longint start;
+      int cancelled;
+      int given;
+      ev_t c_ser;
+      ev_t wb_data;
+      x = line_at(region_at(1, 500 + t), 3);
+      read_line(0, x, 1, GRANT_E);
+      store_line(0, x);
+      drain("owner");
+      start = cycle;
+      push_read(1, x, 1);
+      if (t % 2 == 1) wait_cycles(2);
+      push_read(2, x, 0);
+      wait_cycles(t);
+      cmd_q[0].push_back('{CMD_EVICT, x});
+      fork
+        begin
+          wait_filled(1, x, start);
+          store_if_writable(1, x);
+        end
+        wait_filled(2, x, start);
+      join
+      drain("race");
+      cancelled = count_events(EV_WB_DATA, 0, x, 1, start);
+      given = count_events(EV_SNP_DATA, 0, x, -1, start);
+      if (count_events(EV_WB_DATA, 0, x, -1, start) != 1)
+        error($sformatf("trial %0d: %0d WbData for line=%h, expected 1", t,
+                        count_events(EV_WB_DATA, 0, x, -1, start), x));
+      if (given != cancelled)
+        error($sformatf("trial %0d: line=%h gave dirty data %0d times with %0d cancelled WbData", t,
+                        x, given, cancelled));
+      c_ser = find_event(EV_SER, 2, x, -1, start);
+      wb_data = find_event(EV_WB_DATA, 0, x, -1, start);
+      if (cancelled == 1 && c_ser.cycle >= 0 && c_ser.sset[0] && c_ser.cycle < wb_data.cycle) both++;
+      if (mem_read(x) !== gold(x) && state_of(1, x) != ST_M)
+        error($sformatf("trial %0d: memory of line=%h is not the last value", t, x));
+    end
+    check_memory(1);
+    test_counts = $sformatf("both_snooped=%0d ", both);
+    if (both == 0) error("no writeback tracker was snooped twice before WbGo");
+  endtask
+
+  // A's RdOwn snooping B, who holds the line dirty, replayed on a snoop from C
+  task automatic test_dr01_dirty_replay();
+    int hits;
+    setup_system(3);
+    ev_on = 1;
+    steady_links(20);
+    hits = 0;
+    for (int t = 0; t < 10; t++) begin
+      region_t region;
+      line_t y;
+      line_t z;
+      longint start;
+      longint prior;
+      int offset;
+      ev_t first;
+      ev_t last;
+      int count;
+      region = region_at(2, 600 + t);
+      y = line_at(region, 1);
+      z = line_at(region, 2);
+      read_line(0, line_at(region, 0), 0, GRANT_E);
+      drain("learn");
+      expect_entry(0, y, RS_PRV, 0);
+      read_line(1, y, 1, GRANT_E);
+      store_line(1, y);
+      drain("dirty at B");
+      expect_entry(0, y, RS_SHD, 3'b001);
+
+      prior = cov_dirty_replay;
+      offset = -10 + 8 * t;
+      start = cycle;
+      if (offset < 0) begin
+        push_read(2, z, 0);
+        wait_cycles(-offset);
+        push_read(0, y, 1);
+      end else begin
+        push_read(0, y, 1);
+        wait_cycles(offset);
+        push_read(2, z, 0);
+      end
+      wait_filled(0, y, start);
+      wait_filled(2, z, start);
+      drain("race");
+      sers_of(0, y, start, first, last, count);
+      if (count == 0) error($sformatf("trial %0d: RdOwn of line=%h never serialized", t, y));
+      else if (first.sset != 4'b0010)
+        error($sformatf("trial %0d: RdOwn of line=%h snooped %b, expected the sharer 0010", t, y,
+                        first.sset));
+      if (state_of(0, y) != ST_E) error($sformatf("trial %0d: A holds line=%h in %s", t, y, st_name(state_of(0, y))));
+      if (mem_read(y) !== gold(y))
+        error($sformatf("trial %0d: memory of line=%h lost the dirty data B gave up", t, y));
+      if (cov_dirty_replay != prior) hits++;
+    end
+    check_memory(1);
+    test_counts = $sformatf("dirty_replays=%0d ", hits);
+    if (hits == 0) error("no RdOwn that met dirty data was replayed");
+  endtask
+
+  // victims with six dirty lines back-invalidated while reads and snoops go on
+  task automatic test_dr06_backinv_dirty();
+    region_t regions[11];
+    longint binv_before;
+    setup_system(3);
+    ev_on = 0;
+    llc_capacity = 128;
+    binv_delay_min = 0;
+    binv_delay_max = 40;
+    for (int k = 0; k < 11; k++) regions[k] = region_at(1, 80) + 36'(k << 10);
+    for (int k = 0; k < 8; k++) begin
+      for (int j = 0; j < 6; j++) push_read(0, line_at(regions[k], 9 * j), 1);
+      for (int j = 0; j < 6; j++) wait_filled_any(0, line_at(regions[k], 9 * j));
+      for (int j = 0; j < 6; j++) store_line(0, line_at(regions[k], 9 * j));
+    end
+    drain("setup");
+    binv_before = backinv;
+    for (int k = 8; k < 11; k++) begin
+      for (int j = 0; j < 6; j++) push_read(0, line_at(regions[k], 9 * j), 1);
+      for (int j = 0; j < 8; j++) begin
+        line_t other;
+        other = line_at(regions[(k + j) % 8], 9 * (j % 6) + 4);
+        if (!held[1].exists(other)) push_read(1, other, j % 2);
+        other = line_at(regions[(k + 3 * j) % 8], 9 * ((j + 1) % 6));
+        if (!held[2].exists(other) && state_of(0, other) != ST_I) push_read(2, other, 0);
+      end
+      for (int j = 0; j < 6; j++) begin
+        wait_filled_any(0, line_at(regions[k], 9 * j));
+        store_if_writable(0, line_at(regions[k], 9 * j));
+      end
+    end
+    drain("victims");
+    check_inclusion("victims");
+    check_memory(1);
+    flush_all();
+    check_memory(0);
+    test_counts = $sformatf("binv_this_phase=%0d ", backinv - binv_before);
+    if (cov_binv_dirty_over4 == 0) error("no victim region had more than 4 dirty lines");
+  endtask
+
+  task automatic wait_filled_any(int s, line_t addr);
+    longint start;
+    start = cycle;
+    while (state_of(s, addr) == ST_I && cycle - start < 20_000) @(posedge sock_clk[0]);
+    if (state_of(s, addr) == ST_I) error($sformatf("s%0d read of line=%h got no fill", s, addr));
+  endtask
+
+  // two misses of one set in consecutive cycles, the first taking the set's last invalid way
+  task automatic test_mc6_pin();
+    setup_system(2);
+    ev_on = 1;
+    llc_capacity = 128;
+    for (int t = 0; t < 6; t++) begin
+      region_t regions[9];
+      line_t y;
+      line_t z;
+      longint start;
+      longint binv_before;
+      ev_t req_y;
+      ev_t req_z;
+      entry_t entry;
+      for (int k = 0; k < 9; k++) regions[k] = region_at(t % 2, 720 + t) + 36'(k << 10);
+      for (int k = 0; k < 7; k++) begin
+        push_read(0, line_at(regions[k], 4), 0);
+        push_read(0, line_at(regions[k], 5), 0);
+      end
+      for (int k = 0; k < 7; k++) begin
+        wait_filled_any(0, line_at(regions[k], 4));
+        wait_filled_any(0, line_at(regions[k], 5));
+      end
+      drain("seven ways");
+      y = line_at(regions[7], 0);
+      z = line_at(regions[8], 0);
+      binv_before = backinv;
+      start = cycle;
+      push_read(0, y, t % 2);
+      push_read(0, z, 0);
+      wait_filled(0, y, start);
+      wait_filled(0, z, start);
+      drain("pair");
+      req_y = find_event(EV_LLC_REQ, 0, y, -1, start);
+      req_z = find_event(EV_LLC_REQ, 0, z, -1, start);
+      if (req_y.cycle >= 0 && req_z.cycle >= 0 && req_z.cycle - req_y.cycle <= 2) cov_same_set_pair++;
+      entry = entry_of(0, y);
+      if (!entry.found || !entry.pres[0]) error($sformatf("trial %0d: entry of line=%h lost", t, y));
+      entry = entry_of(0, z);
+      if (!entry.found || !entry.pres[0]) error($sformatf("trial %0d: entry of line=%h missing", t, z));
+      if (backinv - binv_before != 2)
+        error($sformatf("trial %0d: %0d BackInv, expected the two lines of one older region", t,
+                        backinv - binv_before));
+      check_inclusion($sformatf("trial %0d", t));
+    end
+    test_counts = $sformatf("pairs=%0d ", cov_same_set_pair);
+    if (cov_same_set_pair == 0) error("no two misses of one set were accepted within 2 cycles");
+  endtask
+
+  // every slot busy, a miss that needs one, and the slots freed around its lookup
+  task automatic test_mc8_wake();
+    int late;
+    setup_system(2);
+    ev_on = 1;
+    llc_capacity = 128;
+    snp_delay_max = 0;
+    late = 0;
+    for (int t = 0; t < 12; t++) begin
+      region_t regions[13];
+      line_t last;
+      longint start;
+      longint release_at;
+      longint freed;
+      ev_t req;
+      for (int k = 0; k < 13; k++) regions[k] = region_at(0, 760 + t) + 36'(k << 10);
+      binv_not_before = 64'h7fff_ffff_ffff;
+      for (int k = 0; k < 12; k++) push_read(0, line_at(regions[k], 0), 0);
+      for (int k = 0; k < 12; k++) wait_filled_any(0, line_at(regions[k], 0));
+      wait_cycles(100);
+      if (slots_busy(0) != 4) error($sformatf("trial %0d: %0d slots busy, expected 4", t, slots_busy(0)));
+      last = line_at(regions[12], 0);
+      start = cycle;
+      push_read(0, last, 0);
+      release_at = start + 2 + (t - 2);
+      while (cycle < release_at) @(posedge sock_clk[0]);
+      binv_not_before = release_at;
+      freed = -1;
+      while (count_events(EV_REQ, 0, last, -1, start) == 0 && cycle - start < 5000) begin
+        @(posedge sock_clk[0]);
+        if (freed < 0 && slots_busy(0) < 4) freed = cycle;
+      end
+      req = find_event(EV_REQ, 0, last, -1, start);
+      if (req.cycle < 0 || freed < 0) begin
+        error($sformatf("trial %0d: read of line=%h never left the requester", t, last));
+      end else begin
+        if (req.cycle - freed > 100) begin
+          late++;
+          error($sformatf("trial %0d: read left %0d cycles after a slot freed", t, req.cycle - freed));
+        end
+        if (freed - start <= 12) cov_slot_wake++;
+      end
+      wait_filled(0, last, start);
+      drain("trial");
+      check_inclusion($sformatf("trial %0d", t));
+    end
+    binv_not_before = 0;
+    test_counts = $sformatf("close_frees=%0d late=%0d ", cov_slot_wake, late);
+    if (cov_slot_wake == 0) error("no slot freed within 12 cycles of the parked read");
+  endtask
+
+  function automatic int slots_busy(int s);
+    int busy;
+    busy = 0;
+    for (int i = 0; i < 4; i++) begin
+      bit valid;
+      region_t region;
+      logic [63:0] pres;
+      slot_read(s, i, valid, region, pres);
+      if (valid) busy++;
+    end
+    return busy;
+  endfunction
+
+  // llc answers held long and returned out of order across lines
+  task automatic test_llc_order();
+    setup_system(3);
+    build_pools(3);
+    for (int p = 0; p < 2; p++) begin
+      snp_delay_max = 150;
+      binv_delay_max = 100;
+      random_phase(3, 400, $sformatf("phase %0d", p));
+    end
+    check_memory(1);
+    flush_all();
+    check_memory(0);
+    test_counts = $sformatf("reordered=%0d ", cov_rsp_reordered);
+    if (cov_rsp_reordered == 0) error("no llc response passed an older one");
+  endtask
+
   // random traffic
   task automatic build_pools(int count);
     line_t all[$];
@@ -949,6 +1506,8 @@ module tb_top;
       if (held[s].num() != 0) error($sformatf("s%0d still holds %0d lines after the flush", s, held[s].num()));
   endtask
 
+  `include "tb_tests_modes.svh"
+
   // end of test
   int latency = -1;
   bit finished = 0;
@@ -962,10 +1521,14 @@ module tb_top;
         "requests=%0d fills=%0d snoop_sets=%0d replays=%0d dropped=%0d backinv=%0d llc_snoops=%0d snoop_msgs=%0d stores=%0d wb_dirty=%0d evict_clean=%0d inclusion=%0d memory=%0d cycles=%0d",
         requests, fills_checked, ser_checked, replays, dropped, backinv, snoops_llc, snoop_msgs,
         stores, wb_dirty, evict_clean, incl_checked, mem_checked, cycle);
-    $display("COVER unsnooped=%0d replays=%0d dropped=%0d violations_dropped=%0d backinv=%0d victims_given=%0d snoop_held_cycles=%0d wb_cancelled=%0d granted_s=%0d granted_e=%0d",
+    $display("COVER unsnooped=%0d replays=%0d dropped=%0d violations_dropped=%0d backinv=%0d victims_given=%0d snoop_held_cycles=%0d wb_cancelled=%0d granted_s=%0d granted_e=%0d race_replay=%0d race_ordered=%0d sweep_points=%0d snoop_behind_binv=%0d snoop_after_dirty_binv=%0d given_twice=%0d dirty_replay=%0d binv_dirty_over4=%0d same_set_pair=%0d slot_wake=%0d rsp_reordered=%0d",
              cov_unsnooped, replays, dropped, ser_violations_dropped, backinv, victims_given,
-             cov_snoop_held, cov_wb_cancelled, granted_s, granted_e);
+             cov_snoop_held, cov_wb_cancelled, granted_s, granted_e, cov_race_replay,
+             cov_race_ordered, cov_sweep_points, cov_snoop_behind_binv, cov_snoop_after_dirty_binv,
+             cov_given_twice, cov_dirty_replay, cov_binv_dirty_over4, cov_same_set_pair,
+             cov_slot_wake, cov_rsp_reordered);
     if (latency >= 0) summary = {$sformatf("latency_cycles=%0d ", latency), summary};
+    summary = {test_counts, summary};
     // a checker self-test passes when its injected fault was reported
     if (test_name.substr(0, 8) == "selftest_") begin
       if (errors != 0 && reason == "") begin
@@ -1029,6 +1592,25 @@ module tb_top;
         test_random(2, 400);
       end
       "selftest_inclusion": test_selftest_inclusion();
+      "selftest_line_order": begin
+        inject = 3;
+        test_backinv_meets_snoop();
+      end
+      "downgrade_race_2s": test_downgrade_race(2);
+      "downgrade_race_3s": test_downgrade_race(3);
+      "dr04_sweep": test_dr04_sweep();
+      "replay_count": test_replay_count();
+      "backinv_meets_snoop": test_backinv_meets_snoop();
+      "dr02_given": test_dr02_given();
+      "dr01_dirty_replay": test_dr01_dirty_replay();
+      "dr06_backinv_dirty": test_dr06_backinv_dirty();
+      "mc6_pin": test_mc6_pin();
+      "mc8_wake": test_mc8_wake();
+      "llc_order": test_llc_order();
+      "regs": test_regs();
+      "link_errors": test_link_errors();
+      "way_mask_reduce": test_way_mask_reduce();
+      "filter_toggle": test_filter_toggle();
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
@@ -1038,6 +1620,11 @@ module tb_top;
     require(ser_checked > 0, "snoop sets");
     require(requests > 0, "requests");
     if (test_name == "victim_backinv") require(backinv > 0, "back-invalidations");
+    if (test_name == "replay_count") require(replays > 0, "replays");
+    if (test_name == "llc_order") require(backinv > 0 && snoops_llc > 0, "llc snoops and back-invalidations");
+    if (test_name == "backinv_meets_snoop") require(cov_snoop_behind_binv > 0, "snoops behind a BackInv");
+    if (test_name == "dr02_given") require(cov_given_twice > 0, "writeback trackers snooped twice");
+    if (test_name == "dr06_backinv_dirty") require(backinv > 0, "back-invalidations");
     if (test_name.substr(0, 6) == "random_" || test_name == "reset_traffic") begin
       require(snoops_llc > 0, "llc snoops");
       require(replays > 0, "replays");

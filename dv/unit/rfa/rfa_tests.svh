@@ -482,6 +482,59 @@
     auto_retire = 1;
   endtask
 
+  // with every candidate tied, the victim pointer has to move between replacements
+  task automatic t_tie_break();
+    res_t r;
+    int way[8];
+    int ones[8] = '{1, 1, 1, 1, 1, 1, 1, 1};
+    int mixed[8] = '{1, 1, 2, 2, 2, 2, 2, 2};
+    int picks[8];
+    int distinct;
+    string order;
+    wait_init();
+
+    // eight empty regions, each replacement emptied again
+    fill_set(1, 100, 1, ones, way);
+    for (int i = 0; i < 8; i++) evict(A(1 + i, 100, 1, 0), r);
+    retire_all();
+    settle();
+    foreach (picks[w]) picks[w] = 0;
+    order = "";
+    for (int t = 0; t < 16; t++) begin
+      rd(A(40 + t, 100, 1, 0), r);
+      expect_(!r.hit && !r.retry && !r.vic_valid, "a tied empty region is dropped");
+      picks[r.way]++;
+      order = {order, $sformatf(" %0d", r.way)};
+      evict(A(40 + t, 100, 1, 0), r);
+      retire_all();
+      settle();
+    end
+    distinct = 0;
+    foreach (picks[w]) if (picks[w] != 0) distinct++;
+    $display("tie_break eight-way ties picked ways%s", order);
+    expect_(distinct > 1, $sformatf("16 replacements with eight tied ways all took way%s", order));
+
+    // two regions with one line tie below the rest
+    fill_set(1, 101, 1, mixed, way);
+    retire_all();
+    settle();
+    foreach (picks[w]) picks[w] = 0;
+    order = "";
+    for (int t = 0; t < 12; t++) begin
+      rd(A(60 + t, 101, 1, 0), r);
+      expect_(!r.hit && !r.retry && r.vic_valid, "a tied region with a line moves to a slot");
+      picks[r.way]++;
+      order = {order, $sformatf(" %0d", r.way)};
+      if (r.vic_valid) free_slot(r.vic_slot);
+      retire_all();
+      settle();
+    end
+    distinct = 0;
+    foreach (picks[w]) if (picks[w] != 0) distinct++;
+    $display("tie_break two-way ties picked ways%s", order);
+    expect_(distinct == 2, $sformatf("12 replacements with two tied ways took ways%s", order));
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "init": t_init();
@@ -498,6 +551,7 @@
       "wake": t_wake();
       "same_set": t_same_set();
       "sweep": t_sweep();
+      "tie_break": t_tie_break();
       "random": begin
         gap_pct = 25;
         cancel_pct = 5;
