@@ -28,8 +28,8 @@ Tests are named as bench/test (``make test`` runs them, list in
      - data corruption
      - The home writes every dirty snoop response to memory before the line
        is released, and grants E, never M.
-     - top/random_2s (replays and dirty snoops together), hom unit bench;
-       message model switch MC-3
+     - top/dr01_dirty_replay, top/random_2s, hom unit bench; message model
+       switch MC-3 (not confirmed within the time limit)
    * - DR-02
      - A writeback tracker waiting for WbGo gives its dirty data to two
        snoops in turn, so a stale copy reaches the second requester.
@@ -37,37 +37,39 @@ Tests are named as bench/test (``make test`` runs them, list in
      - The first snoop takes the data and marks the tracker given. Later
        snoops get none, and the WbData is sent cancelled. The home asserts
        at most one dirty response per request.
-     - top/random_2s (cancelled WbData counted), home checker; message model
-       switch MC-2
+     - top/dr02_given, home checker; message model switch MC-2 (not
+       confirmed within the time limit)
    * - DR-03
      - A same-set op in the next cycle misses the previous op's pin, slot
        allocation and contents, so a pinned entry can be evicted.
      - inclusion broken, then data corruption
      - An op to the same set as the op directly ahead waits one cycle in P0,
        and all forwarding comes from registered state.
-     - rfa/same_set tests of the filter unit bench; pipeline model switch MC-6
+     - rfa/same_set, top/mc6_pin; pipeline model switch MC-6 (confirmed)
    * - DR-04
      - The replay mark was taken before the snoop's own lookup, so a read in
        P2 reads Private, goes unsnooped, and two sockets hold the line in E.
      - data corruption
      - The mark is taken from the snoop's own result, so pipeline order
        decides the race.
-     - top/random_2s (replays counted and checked); pipeline model switch
-       MC-7
+     - top/dr04_sweep, top/downgrade_race_2s, top/downgrade_race_3s,
+       top/replay_count; pipeline model switch MC-7 (not reachable in the
+       model yet)
    * - DR-05
      - The only pinning tracker of a set retires while a miss is in flight.
        The miss then parks and no later event wakes it.
      - deadlock
      - Wake events are compared with the ops in P0 to P3, and a parked
        tracker re-enters after 256 cycles.
-     - rfa/wake test of the filter unit bench; pipeline model switch MC-8
+     - rfa/wake, top/mc8_wake; pipeline model switch MC-8 (not confirmed
+       within the time limit)
    * - DR-06
      - Five dirty BackInv responses with four writeback trackers kept. The
        fifth cannot be accepted and blocks the snoop responses behind it.
      - deadlock
      - A BackInv is sent only when a writeback tracker is reserved for its
        line, and LLC responses are tagged and may return in any order.
-     - top/victim_backinv, top/random_2s
+     - top/dr06_backinv_dirty, top/victim_backinv
    * - DR-07
      - The mode change waited for an empty pipeline after stopping
        ``llc_req``, which lasted well past 32 cycles.
@@ -81,14 +83,15 @@ Tests are named as bench/test (``make test`` runs them, list in
      - data corruption
      - The flush starts only after every read tracker of the leaving socket
        has retired.
-     - message model switch MC-4; no simulation test yet
+     - message model switch MC-4 (confirmed); no simulation test yet
    * - DR-09
      - A socket reset alone never gets credits back, because its peer never
        answers the initialization flit.
      - deadlock
      - A port that is up and receives an initialization flit answers with
        one of its own.
-     - message model switch MC-5; no simulation test yet
+     - message model switch MC-5 (not confirmed within the time limit); no
+       simulation test yet
    * - DR-10
      - Home trackers and credits sized by the round trip instead of the
        credit loop carry half the reads that 0.85 lookups per clock need.
@@ -120,7 +123,7 @@ Tests are named as bench/test (``make test`` runs them, list in
        clock.
      - minor
      - Four-entry write buffers.
-     - rfa/random (write buffers never overflow, checked by assertion);
+     - rfa/random_busy (write buffers never overflow, checked by assertion);
        no throughput figure yet
    * - SR-1
      - A snoop to a line whose BackInv is outstanding is answered I before
@@ -130,8 +133,9 @@ Tests are named as bench/test (``make test`` runs them, list in
      - The LLC returns responses for one line in the order the snoops and
        BackInvs were sent (LLC port rules). The LLC model reorders only
        across lines.
-     - top/random_2s with the LLC model's per-line order; message model
-       switch MC-1
+     - top/backinv_meets_snoop, top/llc_order, and top/selftest_line_order,
+       which shows the check fires when the LLC breaks the rule; message
+       model switch MC-1 (not confirmed within the time limit)
    * - SR-2
      - A home read tracker is freed while its memory write is still waiting
        for ``mem_req``. A new request reuses the line buffer row, and the
@@ -139,15 +143,15 @@ Tests are named as bench/test (``make test`` runs them, list in
      - data corruption
      - A read tracker and its row free only when the completion has been
        sent and the memory write has been accepted.
-     - hom unit bench (memory write stalled while completions go out)
+     - hom/mem_write_stall
    * - SR-3
      - A pin or slot search in P1 misses the result of a same-set op two
        cycles ahead.
      - data corruption
      - The pin, busy and slot searches run in P2, the free-slot check in P3,
        and the filter adds the op on the result bus to its P2 answers.
-     - rfa unit bench (miss behind a hit, snoop behind an evicting miss);
-       pipeline model switch MC-6
+     - rfa/same_set (miss behind a hit, snoop behind an evicting miss),
+       top/mc6_pin; pipeline model switch MC-6 (confirmed)
    * - SR-4
      - Hits by a stream of new reads keep the only active way of a set
        pinned, so a parked read or a way sweep never finishes.

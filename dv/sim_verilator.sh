@@ -4,7 +4,7 @@ set -euo pipefail
 bench=$1 test=$2 seed=$3
 shift 3
 root=$(cd "$(dirname "$0")/.." && pwd)
-build=${BUILD:-$root/build}/verilator/$bench
+build=$(realpath -m "${BUILD:-$root/build}")/verilator/$bench
 read -r _ top _ lists < <(awk -v b="$bench" '$1 == b' "$root/dv/benches.txt")
 [ -n "${top:-}" ] || { echo "no bench $bench" >&2; exit 2; }
 
