@@ -15,11 +15,11 @@ SIM_SCRIPT := $(SIM_TEAM)
 endif
 TESTS ?= dv/tests/tests.txt
 
-.PHONY: all ci lint test elab mutants model latency clean synth
+.PHONY: all ci lint test elab mutants planted model latency clean synth
 
 all: ci
 
-ci: lint test elab mutants
+ci: lint test elab mutants planted
 
 # lint of the shipped design and of its bound checkers
 lint:
@@ -38,6 +38,10 @@ run:
 # one-line rtl faults, each run against the test that must catch it
 mutants:
 	dv/mutants/run.sh $(SIM_SCRIPT)
+
+# deliberate test bugs, each on a copy, each caught by its test
+planted:
+	TABLE=$(CURDIR)/dv/planted/planted.tsv dv/mutants/run.sh $(SIM_SCRIPT)
 
 # synthesis lint
 elab:

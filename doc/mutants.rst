@@ -29,7 +29,7 @@ build error or a wall-clock time-out is not a catch.
 Survivors
 ---------
 
-Eleven faults survive the tests as they stand. Each is either a gap in the
+Nine faults survive the tests as they stand. Each is either a gap in the
 tests, listed here and in the known issues of the README, or equivalent.
 
 .. list-table:: Surviving faults
@@ -40,11 +40,6 @@ tests, listed here and in the known issues of the README, or equivalent.
      - Unit
      - Fault
      - Assessment
-   * - 1
-     - aeg_rse
-     - The allocated way seen by the tie-break pointer is always 7
-     - Gap. The replacement pointer stops rotating. No test checks the
-       rotating tie-break.
    * - 5
      - aeg_rqt
      - Line search at acceptance matches every other tracker
@@ -64,15 +59,13 @@ tests, listed here and in the known issues of the README, or equivalent.
    * - 8
      - aeg_lnk
      - The error source taken is all ones while no error is pending
-     - Gap. No test injects link errors.
+     - Gap. The link error test injects errors far apart, so no error is
+       taken in the cycle it arrives.
    * - 10
      - aeg_biv
      - The sweep walk steps by zero
-     - Gap. No test runs a sweep at the top level.
-   * - 12
-     - aeg_biv
-     - The sweep revisit count never decreases
-     - Gap. No test runs a sweep at the top level.
+     - Gap. The way-mask test passes with it. Its effect on the walk has not
+       been analysed.
    * - 19
      - aeg_rqt
      - A new read tracker counts as looked up before its lookup
@@ -93,3 +86,25 @@ tests, listed here and in the known issues of the README, or equivalent.
      - The request op channel leaves reset valid
      - Gap. The tests pass with it. No check forbids an op before
        initialization.
+
+Deliberate test bugs
+--------------------
+
+``dv/planted/planted.tsv`` holds deliberate test bugs in the same format,
+run by ``make planted`` on a copy of the tree. They show that the checks of
+the top-level testbench catch the faults the requirements name.
+
+.. list-table:: Deliberate test bugs
+   :header-rows: 1
+   :widths: 6 44 50
+
+   * - Id
+     - Bug
+     - Caught by
+   * - 1
+     - A read of a Shared region snoops nobody when its line is one of the
+       first 16 of the region, so a snoop is suppressed and the damage is
+       later overwritten by other stores.
+     - top/random_3s seed 1: the snoop-set check at the home's
+       serialization point and the fill-value check fail, while the final
+       memory comparison passes.

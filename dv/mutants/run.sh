@@ -8,7 +8,7 @@ shift
 units=" $* "
 root=$(cd "$(dirname "$0")/../.." && pwd)
 work=${BUILD:-$root/build}/mutants
-table=$root/dv/mutants/mutants.tsv
+table=${TABLE:-$root/dv/mutants/mutants.tsv}
 mkdir -p "$work"
 
 run_one() {

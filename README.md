@@ -70,14 +70,14 @@ The specification is `doc/interface.rst`. The design review table is in
 ## Building and testing
 
 ```
-make lint test elab mutants
+make lint test elab mutants planted
 ```
 
 This is the command that CI runs. `make lint` runs Verilator `-Wall` and slang
 on the design, `make test` runs every test of `dv/tests/tests.txt` on its fixed
 seed, `make elab` runs the synthesis lint, and `make mutants` runs the planted
-one-line faults of `dv/mutants/mutants.tsv` that the tests catch
-(`doc/mutants.rst`). `make model` runs the protocol
+one-line faults of `dv/mutants/mutants.tsv` that the tests catch, and
+`make planted` the deliberate test bugs (`doc/mutants.rst`). `make model` runs the protocol
 models and `make synth` the full-size synthesis, both outside CI. `make test SIM=verilator`
 runs the tests under Verilator instead of the team simulator. The team's
 tools, and which step each one runs, are listed in `tools/README.rst`.
@@ -121,5 +121,5 @@ tools, and which step each one runs, are listed in `tools/README.rst`.
   snoops and BackInvs, which the specification requires.
 - The requester's request channel is one queue for every home, so a request
   to a home without credits holds back requests to other homes.
-- Eleven of the thirty planted faults survive the tests (`doc/mutants.rst`),
+- Nine of the thirty planted faults survive the tests (`doc/mutants.rst`),
   which shows gaps in the tests.
