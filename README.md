@@ -107,10 +107,16 @@ tools, and which step each one runs, are listed in `tools/README.rst`.
   `make model` fails and proves nothing yet. Two counterexamples are
   confirmed (`doc/protocol_model.rst`).
 - The throughput, snoop-ratio and mode-change targets have no measurement
-  yet. The event counters are not built, so the counter region answers with
-  PSLVERR.
-- Run-time modes (filter enable, way-mask changes, leave and join), link error
-  injection and the lone reset of one socket have no top-level test yet.
+  yet.
+- The event counters are not built, so the counter region answers with
+  PSLVERR. The test `top/regs` fails on this and is kept in the list as a
+  known failure.
+- Leave and join, four-socket mode changes and the lone reset of one socket
+  have no top-level test yet. Filter enable and disable, way-mask changes and
+  link errors are tested with two and three sockets.
+- The top-level testbench builds under Verilator's front end, but its full
+  C++ build (several minutes to over 50 on a loaded machine) has not been run
+  to the end on the final sources. `make test` uses the team simulator.
 - A stream of new hits can keep every active way of a set pinned and starve a
   parked read or a way sweep (review case SR-4). The rule that would prevent
   it is not built.
