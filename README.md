@@ -114,9 +114,10 @@ tools, and which step each one runs, are listed in `tools/README.rst`.
 - Leave and join, four-socket mode changes and the lone reset of one socket
   have no top-level test yet. Filter enable and disable, way-mask changes and
   link errors are tested with two and three sockets.
-- The top-level testbench builds under Verilator's front end, but its full
-  C++ build (several minutes to over 50 on a loaded machine) has not been run
-  to the end on the final sources. `make test` uses the team simulator.
+- The top-level testbench passes Verilator's front end, but its full C++
+  build of the final sources did not finish within 25 minutes on four jobs,
+  so it has not been run under Verilator to the end. Earlier sources built in
+  5 to 13 minutes and ran. `make test` uses the team simulator.
 - A stream of new hits can keep every active way of a set pinned and starve a
   parked read or a way sweep (review case SR-4). The rule that would prevent
   it is not built.
