@@ -16,12 +16,13 @@ run_one() {
   verdict=$(grep -E "^(PASS|FAIL) " "$log" | tail -1)
   [ $rc -eq 0 ] && [[ "$verdict" == PASS* ]] && ok=1
   printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$n" "$bench/$test" "$seed" "$ok" "$rc" \
-    "$((SECONDS - start))" "$mark" "$reason" "$verdict" > "$logs/.result.$n"
+    "$((SECONDS - start))" "$mark" "$reason" "$verdict" > "$results/$n"
 }
 export -f run_one
-export sim logs
+# results of this run only, so runs sharing a build folder do not mix
+results=$(mktemp -d "$logs/.results.XXXXXX")
+export sim logs results
 
-rm -f "$logs"/.result.*
 n=0
 while read -r bench test seed mark reason; do
   case "$bench" in ''|'#'*) continue ;; esac
@@ -32,8 +33,8 @@ done < "$list" | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _
 
 pass=0 fail=0 xfail=0 xpass=0
 failed=()
-for r in $(ls "$logs"/.result.* 2> /dev/null | sort -t. -k3 -n); do
-  IFS=$'\t' read -r _ name seed ok rc took mark reason verdict < "$r"
+for r in $(ls "$results" | sort -n); do
+  IFS=$'\t' read -r _ name seed ok rc took mark reason verdict < "$results/$r"
   log="$logs/${name/\//.}.$seed.log"
   if [ "$mark" = xfail ]; then
     if [ "$ok" = 1 ]; then xpass=$((xpass + 1)); echo "XPASS $name seed=$seed (${took}s)"
@@ -47,6 +48,7 @@ for r in $(ls "$logs"/.result.* 2> /dev/null | sort -t. -k3 -n); do
   fi
 done
 
+rm -rf "$results"
 echo "known failures: $xfail, unexpected passes: $xpass"
 [ ${#failed[@]} -gt 0 ] && echo "failed: ${failed[*]}"
 echo "$pass passed, $fail failed"

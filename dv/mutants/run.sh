@@ -7,8 +7,8 @@ sim=$1
 shift
 units=" $* "
 root=$(cd "$(dirname "$0")/../.." && pwd)
-work=${BUILD:-$root/build}/mutants
 table=${TABLE:-$root/dv/mutants/mutants.tsv}
+work=${BUILD:-$root/build}/$(basename "$table" .tsv)
 mkdir -p "$work"
 
 run_one() {
