@@ -1,6 +1,7 @@
 rtl/lib/aeg_ram_sp_256x768.v
 rtl/lib/aeg_rf_1r1w_512.v
 rtl/lib/aeg_rst_sync.v
+rtl/lib/aeg_rr_pick.v
 rtl/rse/aeg_rse.v
 rtl/rfa/aeg_rfa.v
 rtl/rfa/aeg_rfa_arb.v
@@ -12,7 +13,6 @@ rtl/rqt/aeg_rqt_cam.v
 rtl/rqt/aeg_rqt_dep.v
 rtl/rqt/aeg_rqt_lbuf.v
 rtl/rqt/aeg_rqt_ops.v
-rtl/rqt/aeg_rqt_rr.v
 rtl/rqt/aeg_rqt_trk.v
 rtl/rqt/aeg_rqt_tx.v
 rtl/hom/aeg_hom.v

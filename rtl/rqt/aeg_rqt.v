@@ -806,7 +806,7 @@ module aeg_rqt (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [N-1:0] done_oh;
 
-  aeg_rqt_rr #(
+  aeg_rr_pick #(
       .N(N),
       .W(ID_W)
   ) u_done_rr (

@@ -151,7 +151,7 @@ module aeg_rqt_ops #(
   wire pick_rd = req_free && spec_rd_valid && !pick_cand;
   wire pick_wb = req_free && spec_wb_valid && !spec_rd_valid && !pick_cand;
 
-  aeg_rqt_rr #(
+  aeg_rr_pick #(
       .N(N),
       .W(ID_W)
   ) u_req_rr (
@@ -236,7 +236,7 @@ module aeg_rqt_ops #(
   wire [ID_W-1:0] rpl_pick;
   wire [N-1:0] rpl_pick_oh;
 
-  aeg_rqt_rr #(
+  aeg_rr_pick #(
       .N(N),
       .W(ID_W)
   ) u_rpl_rr (
@@ -291,7 +291,7 @@ module aeg_rqt_ops #(
   wire [ID_W-1:0] mrg_pick;
   wire [N-1:0] mrg_pick_oh;
 
-  aeg_rqt_rr #(
+  aeg_rr_pick #(
       .N(N),
       .W(ID_W)
   ) u_mrg_rr (

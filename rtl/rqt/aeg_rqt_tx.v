@@ -180,7 +180,7 @@ module aeg_rqt_tx #(
   wire [N-1:0] send_pick_oh;
   wire send_take = req_free && !res_held && send_any;
 
-  aeg_rqt_rr #(
+  aeg_rr_pick #(
       .N(N),
       .W(ID_W)
   ) u_send_rr (
@@ -248,7 +248,7 @@ module aeg_rqt_tx #(
   wire [N-1:0] rsp_pick_oh;
   wire rsp_take;
 
-  aeg_rqt_rr #(
+  aeg_rr_pick #(
       .N(N),
       .W(ID_W)
   ) u_rsp_rr (
@@ -334,7 +334,7 @@ module aeg_rqt_tx #(
   wire [N-1:0] fill_pick_oh;
   wire fill_take = fill_free && fill_any;
 
-  aeg_rqt_rr #(
+  aeg_rr_pick #(
       .N(N),
       .W(ID_W)
   ) u_fill_rr (

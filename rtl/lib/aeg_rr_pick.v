@@ -1,4 +1,4 @@
-module aeg_rqt_rr #(
+module aeg_rr_pick #(
     parameter N = 96,
     parameter W = 7
 ) (
