@@ -1067,6 +1067,33 @@ request reaches the home in the cycle it is offered.
 ``rqt_in_ready`` and ``hom_in_ready`` are high whenever the unit is out of reset
 and initialized, because RSP and DAT messages are always sinkable.
 
+Request room
+~~~~~~~~~~~~
+
+``aeg_lnk`` drives ``lnk_req_room`` (8 bits) from registers. Bit d is high
+when a read request for socket d offered on ``rqt_req`` in this cycle would be
+accepted, and bit 4+d likewise for a writeback request. The local socket's
+bits give the room of the loopback path into the home. ``aeg_rqt`` keeps one
+request queue per home and offers a request only when its room bit is high, so
+a home without credits never holds back requests to the others. Only
+``aeg_rqt`` takes request credits, so a room bit that was high stays high
+until the offered request is accepted, except when the port is
+reinitialized. ``lnk_req_ready`` keeps its meaning.
+
+Error reports
+~~~~~~~~~~~~~
+
+``aeg_lnk``, ``aeg_hom`` and ``aeg_rqt`` report errors to ``aeg_cfg`` on
+``lnk_err``, ``hom_err`` and ``rqt_err`` (``_valid``, ``_code``, ``_info``).
+Valid pulses for one cycle per error. The code is the ERR_STATUS bit number
+and the info is the ERR_INFO value. For an unexpected message the info holds
+the source socket in place of the port. ``aeg_hom`` reports a SnpRsp,
+SnpData, CompAck or WbData for a home tracker or blocked-line entry that is
+not waiting for it, and ``aeg_rqt`` a CompData or WbGo for a requester
+tracker that is not waiting for it. The message is dropped and no tracker
+changes. When several units report in one cycle, ``aeg_cfg`` captures the
+link's first, then the home's, then the requester's.
+
 Writeback search
 ~~~~~~~~~~~~~~~~
 
