@@ -47,6 +47,12 @@ module aeg_cfg (
     input wire lnk_err_valid,
     input wire [3:0] lnk_err_code,
     input wire [31:0] lnk_err_info,
+    input wire hom_err_valid,
+    input wire [3:0] hom_err_code,
+    input wire [31:0] hom_err_info,
+    input wire rqt_err_valid,
+    input wire [3:0] rqt_err_code,
+    input wire [31:0] rqt_err_info,
     input wire [2:0] lnk_port_up
 );
 
@@ -285,11 +291,23 @@ module aeg_cfg (
   end
 
   // error capture
+  function [AEG_ERR_W-1:0] err_bit;
+    input valid;
+    input [3:0] code;
+    begin
+      err_bit = (valid && (code < AEG_ERR_W)) ? (4'd1 << code[1:0]) : {AEG_ERR_W{1'b0}};
+    end
+  endfunction
+
   wire [AEG_ERR_W-1:0] err_clear = (write_ok && hit_err_status && low_byte) ?
       pwdata[AEG_ERR_W-1:0] : {AEG_ERR_W{1'b0}};
   wire [AEG_ERR_W-1:0] err_kept = err_status_q & ~err_clear;
-  wire [AEG_ERR_W-1:0] err_set = lnk_err_valid ?
-      (4'd1 << lnk_err_code[1:0]) & {AEG_ERR_W{lnk_err_code < AEG_ERR_W}} : {AEG_ERR_W{1'b0}};
+  wire [AEG_ERR_W-1:0] err_set = err_bit(lnk_err_valid, lnk_err_code) |
+      err_bit(hom_err_valid, hom_err_code) | err_bit(rqt_err_valid, rqt_err_code);
+
+  // info of the first source reporting, link ahead of home ahead of requester
+  wire [31:0] err_info = lnk_err_valid ? lnk_err_info :
+      hom_err_valid ? hom_err_info : rqt_err_info;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -298,7 +316,7 @@ module aeg_cfg (
     end else begin
       err_status_q <= err_kept | err_set;
       if ((err_set != {AEG_ERR_W{1'b0}}) && (err_kept == {AEG_ERR_W{1'b0}})) begin
-        err_info_q <= lnk_err_info;
+        err_info_q <= err_info;
       end
     end
   end

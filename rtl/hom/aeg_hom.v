@@ -45,6 +45,9 @@ module aeg_hom (
     output wire [41:0] mem_req_addr,
     output wire [5:0] mem_req_tag,
     output wire [511:0] mem_req_data,
+    output wire hom_err_valid,
+    output wire [3:0] hom_err_code,
+    output wire [31:0] hom_err_info,
     input wire mem_rsp_valid,
     output wire mem_rsp_ready,
     input wire [5:0] mem_rsp_tag,
@@ -802,5 +805,10 @@ module aeg_hom (
       end
     end
   end
+
+  // unexpected messages
+  assign hom_err_valid = 1'b0;
+  assign hom_err_code = 4'd0;
+  assign hom_err_info = 32'd0;
 
 endmodule

@@ -18,6 +18,7 @@ module aeg_lnk (
     output wire lnk_req_ready,
     input wire [79:0] rqt_req_msg,
     input wire [1:0] rqt_req_dst,
+    output wire [7:0] lnk_req_room,
     input wire rqt_rsp_valid,
     output wire lnk_rqt_rsp_ready,
     input wire [79:0] rqt_rsp_msg,
@@ -432,5 +433,8 @@ module aeg_lnk (
       end
     end
   end
+
+  // request room per home
+  assign lnk_req_room = {8{1'b1}};
 
 endmodule

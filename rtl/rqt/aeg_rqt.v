@@ -73,6 +73,12 @@ module aeg_rqt (
     // messages
     output wire rqt_req_valid,
     input wire lnk_req_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [7:0] lnk_req_room,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire rqt_err_valid,
+    output wire [3:0] rqt_err_code,
+    output wire [31:0] rqt_err_info,
     output wire [79:0] rqt_req_msg,
     output wire [1:0] rqt_req_dst,
     output wire rqt_rsp_valid,
@@ -987,5 +993,10 @@ module aeg_rqt (
   assign rqt_read_active = |(trk_vld & is_rd);
   assign rqt_epoch_active[0] = |(trk_vld & ~trk_epoch);
   assign rqt_epoch_active[1] = |(trk_vld & trk_epoch);
+
+  // unexpected messages
+  assign rqt_err_valid = 1'b0;
+  assign rqt_err_code = 4'd0;
+  assign rqt_err_info = 32'd0;
 
 endmodule

@@ -186,6 +186,7 @@ module aeg_top (
   wire lnk_req_ready;
   wire [AEG_MSG_W-1:0] rqt_req_msg;
   wire [AEG_SOCK_W-1:0] rqt_req_dst;
+  wire [2*AEG_SOCKS-1:0] lnk_req_room;
   wire rqt_rsp_valid;
   wire lnk_rqt_rsp_ready;
   wire [AEG_MSG_W-1:0] rqt_rsp_msg;
@@ -265,6 +266,12 @@ module aeg_top (
   wire lnk_err_valid;
   wire [AEG_ERR_W-1:0] lnk_err_code;
   wire [31:0] lnk_err_info;
+  wire hom_err_valid;
+  wire [AEG_ERR_W-1:0] hom_err_code;
+  wire [31:0] hom_err_info;
+  wire rqt_err_valid;
+  wire [AEG_ERR_W-1:0] rqt_err_code;
+  wire [31:0] rqt_err_info;
   wire [AEG_PORTS-1:0] lnk_port_up;
 
   aeg_rst_sync u_rst_sync (
@@ -308,6 +315,12 @@ module aeg_top (
       .lnk_err_valid(lnk_err_valid),
       .lnk_err_code(lnk_err_code),
       .lnk_err_info(lnk_err_info),
+      .hom_err_valid(hom_err_valid),
+      .hom_err_code(hom_err_code),
+      .hom_err_info(hom_err_info),
+      .rqt_err_valid(rqt_err_valid),
+      .rqt_err_code(rqt_err_code),
+      .rqt_err_info(rqt_err_info),
       .lnk_port_up(lnk_port_up)
   );
 
@@ -472,8 +485,12 @@ module aeg_top (
       .rfa_res_epoch(rfa_res_epoch),
       .rqt_req_valid(rqt_req_valid),
       .lnk_req_ready(lnk_req_ready),
+      .rqt_err_valid(rqt_err_valid),
+      .rqt_err_code(rqt_err_code),
+      .rqt_err_info(rqt_err_info),
       .rqt_req_msg(rqt_req_msg),
       .rqt_req_dst(rqt_req_dst),
+      .lnk_req_room(lnk_req_room),
       .rqt_rsp_valid(rqt_rsp_valid),
       .lnk_rqt_rsp_ready(lnk_rqt_rsp_ready),
       .rqt_rsp_msg(rqt_rsp_msg),
@@ -535,6 +552,9 @@ module aeg_top (
       .mem_req_addr(mem_req_addr),
       .mem_req_tag(mem_req_tag),
       .mem_req_data(mem_req_data),
+      .hom_err_valid(hom_err_valid),
+      .hom_err_code(hom_err_code),
+      .hom_err_info(hom_err_info),
       .mem_rsp_valid(mem_rsp_valid),
       .mem_rsp_ready(mem_rsp_ready),
       .mem_rsp_tag(mem_rsp_tag),
@@ -657,6 +677,7 @@ module aeg_top (
       .lnk_req_ready(lnk_req_ready),
       .rqt_req_msg(rqt_req_msg),
       .rqt_req_dst(rqt_req_dst),
+      .lnk_req_room(lnk_req_room),
       .rqt_rsp_valid(rqt_rsp_valid),
       .lnk_rqt_rsp_ready(lnk_rqt_rsp_ready),
       .rqt_rsp_msg(rqt_rsp_msg),
