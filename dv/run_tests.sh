@@ -37,8 +37,14 @@ for r in $(ls "$results" | sort -n); do
   IFS=$'\t' read -r _ name seed ok rc took mark reason verdict < "$results/$r"
   log="$logs/${name/\//.}.$seed.log"
   if [ "$mark" = xfail ]; then
+    # a known failure must still run to its own verdict; a time-out or crash is a failure
     if [ "$ok" = 1 ]; then xpass=$((xpass + 1)); echo "XPASS $name seed=$seed (${took}s)"
-    else xfail=$((xfail + 1)); echo "XFAIL $name seed=$seed (${took}s): $reason"; fi
+    elif [[ "$verdict" == FAIL* ]] && [ "$rc" != 124 ]; then
+      xfail=$((xfail + 1)); echo "XFAIL $name seed=$seed (${took}s): $reason"
+    else
+      fail=$((fail + 1)); failed+=("$name/$seed")
+      echo "FAIL  $name seed=$seed rc=$rc (${took}s) known failure without its verdict, log=$log"
+    fi
   elif [ "$ok" = 1 ]; then
     pass=$((pass + 1)); echo "ok    $name seed=$seed (${took}s) ${verdict#PASS }"
   else
