@@ -17,19 +17,26 @@ Clock and reset
 ---------------
 
 The block has one clock (``clk``, 600 MHz in the reference ASAP7 flow) and one
-active-low asynchronous reset (``rst_n``). The reset is deasserted internally
-through a two-stage synchronizer, so internal logic leaves reset on the second
-rising edge of ``clk`` after ``rst_n`` rises.
+active-low asynchronous reset (``rst_n``). The reset is asserted at once and
+deasserted internally through a two-stage synchronizer, so internal logic
+leaves reset on the second rising edge of ``clk`` after ``rst_n`` rises and
+takes its first new values on the third.
 
 After reset the filter is invalidated by an initialization walk of 256 cycles
 (all four banks in parallel). Every ready output of an input channel
 (``llc_req_ready``, ``llc_wb_ready``, ``llc_snp_rsp_ready``, ``mem_rsp_ready``
 and ``lnk_rx_ready``) is low while the block is in reset and until the walk has
-finished, and no output channel is valid then. The APB slave is usable in the
-first cycle after ``rst_n`` rises. A read completes at once, with the reset
-values, and a write is held with ``pready`` low for up to two cycles until the
-synchronized reset has ended. ``STATUS.INIT_DONE`` reads 1 once the walk has
-finished.
+finished, and no output channel is valid then. ``STATUS.INIT_DONE`` reads 1
+once the walk has finished.
+
+The APB slave holds ``pready`` low while ``rst_n`` is low and until the
+synchronized reset has ended, for reads and writes alike, so no transfer
+completes while the registers are in reset. The first transfer can complete on
+the third rising edge of ``clk`` after ``rst_n`` rises. A transfer whose access
+phase starts earlier is extended with wait states until that edge and then
+completes normally, a read returning the reset values. When ``rst_n`` rises
+within the setup or hold window of an edge, the synchronizer may count that
+edge or not, so the first completion can come one edge later.
 
 A reset returns the whole block to its reset state: every tracker is free, the
 filter is invalid, credits are reinitialized over the links and the registers
@@ -781,8 +788,9 @@ sets ``REQ_EN`` on the new socket.
 Registers
 ---------
 
-The APB4 slave decodes ``paddr[11:0]``, answers with no wait state
-(``pready`` high in the access phase) and ignores ``pprot``. Writes honour
+The APB4 slave decodes ``paddr[11:0]`` and ignores ``pprot``. Out of reset
+it answers with no wait state (``pready`` high in the access phase), and in
+reset as given under Clock and reset. Writes honour
 ``pstrb``. An access to an unmapped address, a write to a read-only register,
 or a write of an illegal value answers with ``pslverr`` and changes nothing.
 

@@ -209,6 +209,8 @@
       map[2*i+:2] = 2'(i % count);
     end
     reset_system();
+    // a transfer can complete from the third edge after reset
+    wait_cycles(1);
     for (int s = 0; s < count; s++) check_reset_values(s, 0);
     wait_init();
     wait_links();

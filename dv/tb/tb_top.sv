@@ -800,9 +800,12 @@ module tb_top;
     pstrb[0] <= 4'hf;
     @(posedge sock_clk[0]);
     penable[0] <= 1'b1;
+    // the synchronized reset ends on the second edge, so the read completes on the third
+    @(posedge sock_clk[0]);
+    if (pready[0]) error("ID read completed on the second edge after reset, still in reset");
     @(posedge sock_clk[0]);
     if (!pready[0] || pslverr[0] || prdata[0] !== ID_VALUE)
-      error($sformatf("ID read in the first cycles after reset: pready=%0d pslverr=%0d prdata=%h",
+      error($sformatf("ID read on the third edge after reset: pready=%0d pslverr=%0d prdata=%h",
                       pready[0], pslverr[0], prdata[0]));
     psel[0] <= 1'b0;
     penable[0] <= 1'b0;

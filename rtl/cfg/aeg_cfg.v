@@ -123,8 +123,9 @@ module aeg_cfg (
   wire [AEG_SOCKS-1:0] active_members = members_loaded_q ? active_members_q : socket_present;
 
   // apb decode
-  // reads of the reset values complete during reset, writes wait until it ends
-  wire access = psel && penable && (rst_n || !pwrite);
+  // pready follows the synchronized reset, so no transfer completes while the registers are
+  // held in reset and the first cycle after it is already usable
+  wire access = psel && penable && rst_n;
   wire write = access && pwrite;
   wire hit_id = paddr == AEG_REG_ID;
   wire hit_home = paddr == AEG_REG_HOME;
@@ -204,7 +205,7 @@ module aeg_cfg (
       (pwrite && (hit_read_only || illegal)));
   wire write_ok = write && !error;
 
-  assign pready  = rst_n || !pwrite;
+  assign pready  = rst_n;
   assign pslverr = error;
 
   always @(*) begin

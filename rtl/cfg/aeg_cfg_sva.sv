@@ -39,11 +39,11 @@ module aeg_cfg_sva (
 
   wire any_start = cfg_swp_way_start || cfg_swp_depart_start || cfg_swp_flush_start;
 
-  // apb
-  a_no_wait :
-  assert property (@(posedge clk) disable iff (off) pready);
+  // apb, no completion in reset and no wait state after it
+  a_ready_reset :
+  assert property (@(posedge clk) disable iff (!armed) pready == rst_n);
   a_err_in_access :
-  assert property (@(posedge clk) disable iff (off) pslverr |-> psel && penable);
+  assert property (@(posedge clk) disable iff (!armed) pslverr |-> psel && penable && pready);
 
   // interrupt and legal values
   a_irq :
