@@ -867,12 +867,129 @@ or a write of an illegal value answers with ``pslverr`` and changes nothing.
      - 0
      - [2:0] port up
    * - 0x100
-     - counters
+     - CNT_LOOKUP
      - RO
      - 0
-     - event counters, 32 bits each, wrapping
+     - [31:0] COUNT, lookups
+   * - 0x104
+     - CNT_HIT
+     - RO
+     - 0
+     - [31:0] COUNT, hits
+   * - 0x108
+     - CNT_MISS
+     - RO
+     - 0
+     - [31:0] COUNT, misses
+   * - 0x10C
+     - CNT_ALLOC
+     - RO
+     - 0
+     - [31:0] COUNT, allocations
+   * - 0x110
+     - CNT_VICTIM
+     - RO
+     - 0
+     - [31:0] COUNT, victims
+   * - 0x114
+     - CNT_BACKINV
+     - RO
+     - 0
+     - [31:0] COUNT, BackInvs sent
+   * - 0x118
+     - CNT_WRITEBACK
+     - RO
+     - 0
+     - [31:0] COUNT, writebacks
+   * - 0x11C
+     - CNT_HOME_SNOOP
+     - RO
+     - 0
+     - [31:0] COUNT, snoop messages of the home
+   * - 0x120
+     - CNT_UNSNOOPED
+     - RO
+     - 0
+     - [31:0] COUNT, requests with an empty snoop set
+   * - 0x124
+     - CNT_REPLAY
+     - RO
+     - 0
+     - [31:0] COUNT, replays
+   * - 0x128
+     - CNT_SNOOP_NO_LLC
+     - RO
+     - 0
+     - [31:0] COUNT, snoops answered without the LLC
+   * - 0x12C
+     - CNT_EPOCH
+     - RO
+     - 0
+     - [31:0] COUNT, epoch switches
+   * - 0x130
+     - CNT_SWEEP
+     - RO
+     - 0
+     - [31:0] COUNT, sweeps started
 
 ``irq`` is high while ``ERR_STATUS & IRQ_EN`` is not zero.
+
+Event counters
+~~~~~~~~~~~~~~
+
+Each event counter is a 32-bit read-only register that is cleared by reset,
+adds one per event and wraps to 0 after 0xFFFFFFFF. Every other address from
+0x134 to 0x1FF is unmapped. An event is registered once before it reaches its
+counter, so an event in cycle t is included in a read whose access phase is in
+cycle t+2 or later. No counter sees more than one event per cycle.
+
+The events are defined on the result bus and the channels of the unit
+interfaces, where a transfer is a cycle with valid and ready both high. A read
+result is a result of type RdShared or RdOwn, and a snoop result one of type
+SnpShared or SnpInv. Initialization ops have no result, and neither has an op
+killed in P1.
+
+.. list-table:: Counted events
+   :header-rows: 1
+
+   * - Counter
+     - Event
+   * - CNT_LOOKUP
+     - A read result or a snoop result. A read that is given Retry or waits
+       for a slot is counted again at each later result.
+   * - CNT_HIT
+     - A read or snoop result with ``rfa_res_hit`` high
+   * - CNT_MISS
+     - A read or snoop result with ``rfa_res_hit`` low, so CNT_LOOKUP is
+       the sum of CNT_HIT and CNT_MISS
+   * - CNT_ALLOC
+     - A read result with ``rfa_res_hit``, ``rfa_res_retry`` and
+       ``rfa_res_park_slot`` low, which allocates an entry
+   * - CNT_VICTIM
+     - A result of any op with ``rfa_res_vic_valid`` high, an entry with
+       presence bits moved into a back-invalidation slot by a read or a
+       sweep. Victims without presence bits are dropped and not counted.
+   * - CNT_BACKINV
+     - A transfer on ``llc_snp`` with opcode BackInv
+   * - CNT_WRITEBACK
+     - A transfer on ``llc_wb`` with opcode WbDirty
+   * - CNT_HOME_SNOOP
+     - A transfer on ``hom_snp``, one per snooped socket, the home's own
+       socket included
+   * - CNT_UNSNOOPED
+     - A transfer on ``rqt_req`` of RdShared or RdOwn whose set field is zero
+   * - CNT_REPLAY
+     - A transfer on ``rqt_req`` of RdShared or RdOwn with the replay flag
+       set
+   * - CNT_SNOOP_NO_LLC
+     - A snoop result with ``rfa_res_line_pres`` low, which is answered
+       without an LLC snoop
+   * - CNT_EPOCH
+     - A flip of ``MODE_ACTIVE.EPOCH``. The counter shows it one cycle after
+       ``MODE_ACTIVE`` does.
+   * - CNT_SWEEP
+     - A pulse on ``cfg_swp_way_start``, ``cfg_swp_depart_start`` or
+       ``cfg_swp_flush_start``, which starts a way, departure or flush sweep
 
 Unit interfaces
 ---------------

@@ -31,4 +31,5 @@ rtl/lnk/aeg_lnk_rx.v
 rtl/lnk/aeg_lnk_rxq.v
 rtl/lnk/aeg_lnk_tx.v
 rtl/cfg/aeg_cfg.v
+rtl/cfg/aeg_cfg_cnt.v
 rtl/top/aeg_top.v

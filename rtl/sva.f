@@ -1,5 +1,6 @@
 rtl/biv/aeg_biv_sva.sv
 rtl/cfg/aeg_cfg_sva.sv
+rtl/cfg/aeg_cfg_cnt_sva.sv
 rtl/hom/aeg_hom_sva.sv
 rtl/lnk/aeg_lnk_sva.sv
 rtl/rfa/aeg_rfa_sva.sv

@@ -16,7 +16,21 @@
 #define AEG_REG_ERR_INFO 0x024u
 #define AEG_REG_IRQ_EN 0x028u
 #define AEG_REG_LINK_STATUS 0x02Cu
-#define AEG_REG_COUNTERS 0x100u
+
+/* event counters, read-only, wrapping */
+#define AEG_REG_CNT_LOOKUP 0x100u
+#define AEG_REG_CNT_HIT 0x104u
+#define AEG_REG_CNT_MISS 0x108u
+#define AEG_REG_CNT_ALLOC 0x10Cu
+#define AEG_REG_CNT_VICTIM 0x110u
+#define AEG_REG_CNT_BACKINV 0x114u
+#define AEG_REG_CNT_WRITEBACK 0x118u
+#define AEG_REG_CNT_HOME_SNOOP 0x11Cu
+#define AEG_REG_CNT_UNSNOOPED 0x120u
+#define AEG_REG_CNT_REPLAY 0x124u
+#define AEG_REG_CNT_SNOOP_NO_LLC 0x128u
+#define AEG_REG_CNT_EPOCH 0x12Cu
+#define AEG_REG_CNT_SWEEP 0x130u
 
 /* reset values; MODE_SHADOW and MODE_ACTIVE also hold the socket_present strap in MEMBERS */
 #define AEG_ID_VALUE 0xAE650100u

@@ -53,7 +53,27 @@ module aeg_cfg (
     input wire rqt_err_valid,
     input wire [3:0] rqt_err_code,
     input wire [31:0] rqt_err_info,
-    input wire [2:0] lnk_port_up
+    input wire [2:0] lnk_port_up,
+
+    // event sources
+    input wire rfa_res_valid,
+    input wire [3:0] rfa_res_type,
+    input wire rfa_res_hit,
+    input wire rfa_res_retry,
+    input wire rfa_res_park_slot,
+    input wire rfa_res_vic_valid,
+    input wire rfa_res_line_pres,
+    input wire llc_snp_valid,
+    input wire llc_snp_ready,
+    input wire [1:0] llc_snp_opc,
+    input wire llc_wb_valid,
+    input wire llc_wb_ready,
+    input wire llc_wb_opc,
+    input wire hom_snp_valid,
+    input wire lnk_snp_ready,
+    input wire rqt_req_valid,
+    input wire lnk_req_ready,
+    input wire [79:0] rqt_req_msg
 );
 
   // shared definitions, most unused here
@@ -81,6 +101,7 @@ module aeg_cfg (
   localparam STATUS_DEPARTED = 4;
   localparam STATUS_READS_ACTIVE = 5;
   localparam [1:0] SWEEP_GUARD = 2'd3;
+  localparam CNT_REGION_LSB = 6;
 
   // leave sequence
   localparam [2:0] LV_IDLE = 3'd0;
@@ -139,9 +160,15 @@ module aeg_cfg (
   wire hit_err_info = paddr == AEG_REG_ERR_INFO;
   wire hit_irq_en = paddr == AEG_REG_IRQ_EN;
   wire hit_link_status = paddr == AEG_REG_LINK_STATUS;
+  wire cnt_index_ok;
+  wire [31:0] cnt_rdata;
+  wire cnt_region = paddr[AEG_APB_AW-1:CNT_REGION_LSB] ==
+      AEG_REG_CNT_BASE[AEG_APB_AW-1:CNT_REGION_LSB];
+  wire hit_cnt = cnt_region && (paddr[1:0] == 2'd0) && cnt_index_ok;
   wire hit_writable = hit_home || hit_shadow || hit_apply || hit_req_en || hit_leave ||
       hit_err_status || hit_irq_en;
-  wire hit_read_only = hit_id || hit_active || hit_status || hit_err_info || hit_link_status;
+  wire hit_read_only = hit_id || hit_active || hit_status || hit_err_info || hit_link_status ||
+      hit_cnt;
 
   // register images
   wire drained = !rqt_epoch_active[!epoch_q];
@@ -223,6 +250,7 @@ module aeg_cfg (
         hit_err_info: prdata = err_info_q;
         hit_irq_en: prdata = {{(32 - AEG_ERR_W) {1'b0}}, irq_en_q};
         hit_link_status: prdata = {{(32 - AEG_PORTS) {1'b0}}, lnk_port_up};
+        hit_cnt: prdata = cnt_rdata;
         default: prdata = 32'd0;
       endcase
     end
@@ -393,6 +421,35 @@ module aeg_cfg (
       end
     end
   end
+
+  // event counters
+  aeg_cfg_cnt u_cnt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rfa_res_valid(rfa_res_valid),
+      .rfa_res_type(rfa_res_type),
+      .rfa_res_hit(rfa_res_hit),
+      .rfa_res_retry(rfa_res_retry),
+      .rfa_res_park_slot(rfa_res_park_slot),
+      .rfa_res_vic_valid(rfa_res_vic_valid),
+      .rfa_res_line_pres(rfa_res_line_pres),
+      .llc_snp_valid(llc_snp_valid),
+      .llc_snp_ready(llc_snp_ready),
+      .llc_snp_opc(llc_snp_opc),
+      .llc_wb_valid(llc_wb_valid),
+      .llc_wb_ready(llc_wb_ready),
+      .llc_wb_opc(llc_wb_opc),
+      .hom_snp_valid(hom_snp_valid),
+      .lnk_snp_ready(lnk_snp_ready),
+      .rqt_req_valid(rqt_req_valid),
+      .lnk_req_ready(lnk_req_ready),
+      .rqt_req_msg(rqt_req_msg),
+      .cnt_epoch_flip(apply_fire),
+      .cnt_sweep_start(cfg_swp_way_start || cfg_swp_depart_start || cfg_swp_flush_start),
+      .cnt_index(paddr[CNT_REGION_LSB-1:2]),
+      .cnt_index_ok(cnt_index_ok),
+      .cnt_rdata(cnt_rdata)
+  );
 
   // leave sequence
   always @(posedge clk or negedge rst_n) begin

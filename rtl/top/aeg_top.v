@@ -321,7 +321,25 @@ module aeg_top (
       .rqt_err_valid(rqt_err_valid),
       .rqt_err_code(rqt_err_code),
       .rqt_err_info(rqt_err_info),
-      .lnk_port_up(lnk_port_up)
+      .lnk_port_up(lnk_port_up),
+      .rfa_res_valid(rfa_res_valid),
+      .rfa_res_type(rfa_res_type),
+      .rfa_res_hit(rfa_res_hit),
+      .rfa_res_retry(rfa_res_retry),
+      .rfa_res_park_slot(rfa_res_park_slot),
+      .rfa_res_vic_valid(rfa_res_vic_valid),
+      .rfa_res_line_pres(rfa_res_line_pres),
+      .llc_snp_valid(llc_snp_valid),
+      .llc_snp_ready(llc_snp_ready),
+      .llc_snp_opc(llc_snp_opc),
+      .llc_wb_valid(llc_wb_valid),
+      .llc_wb_ready(llc_wb_ready),
+      .llc_wb_opc(llc_wb_opc),
+      .hom_snp_valid(hom_snp_valid),
+      .lnk_snp_ready(lnk_snp_ready),
+      .rqt_req_valid(rqt_req_valid),
+      .lnk_req_ready(lnk_req_ready),
+      .rqt_req_msg(rqt_req_msg)
   );
 
   aeg_rfa u_rfa (

@@ -1,0 +1,134 @@
+module aeg_cfg_cnt (
+    input wire clk,
+    input wire rst_n,
+
+    // filter results
+    input wire rfa_res_valid,
+    input wire [3:0] rfa_res_type,
+    input wire rfa_res_hit,
+    input wire rfa_res_retry,
+    input wire rfa_res_park_slot,
+    input wire rfa_res_vic_valid,
+    input wire rfa_res_line_pres,
+
+    // llc port
+    input wire llc_snp_valid,
+    input wire llc_snp_ready,
+    input wire [1:0] llc_snp_opc,
+    input wire llc_wb_valid,
+    input wire llc_wb_ready,
+    input wire llc_wb_opc,
+
+    // message channels
+    input wire hom_snp_valid,
+    input wire lnk_snp_ready,
+    input wire rqt_req_valid,
+    input wire lnk_req_ready,
+    // only the opcode, snoop set and flag of a request are counted
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [79:0] rqt_req_msg,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // own events
+    input wire cnt_epoch_flip,
+    input wire cnt_sweep_start,
+
+    // counter read, index of the 32-bit word in the region
+    input wire [3:0] cnt_index,
+    output wire cnt_index_ok,
+    output reg [31:0] cnt_rdata
+);
+
+  `include "aeg_defs.vh"
+
+  // counter order, as in the register map
+  localparam EV_LOOKUP = 0;
+  localparam EV_HIT = 1;
+  localparam EV_MISS = 2;
+  localparam EV_ALLOC = 3;
+  localparam EV_VICTIM = 4;
+  localparam EV_BACKINV = 5;
+  localparam EV_WRITEBACK = 6;
+  localparam EV_HOME_SNOOP = 7;
+  localparam EV_UNSNOOPED = 8;
+  localparam EV_REPLAY = 9;
+  localparam EV_SNOOP_NO_LLC = 10;
+  localparam EV_EPOCH = 11;
+  localparam EV_SWEEP = 12;
+  localparam EV_N = 13;
+  localparam CNT_W = 32;
+
+  // event decode
+  wire res_read = (rfa_res_type == AEG_OP_RD_SHARED) || (rfa_res_type == AEG_OP_RD_OWN);
+  wire res_snoop = (rfa_res_type == AEG_OP_SNP_SHARED) || (rfa_res_type == AEG_OP_SNP_INV);
+  wire res_lookup = rfa_res_valid && (res_read || res_snoop);
+
+  wire llc_snp_fire = llc_snp_valid && llc_snp_ready;
+  wire binv_fire = llc_snp_fire && (llc_snp_opc == AEG_LLC_BACK_INV);
+
+  wire [AEG_OPC_W-1:0] req_opc = rqt_req_msg[AEG_MSG_OPC_LSB+:AEG_OPC_W];
+  wire [AEG_SOCKS-1:0] req_sset = rqt_req_msg[AEG_MSG_SET_LSB+:AEG_SOCKS];
+  wire req_read = (req_opc == AEG_MSG_RD_SHARED) || (req_opc == AEG_MSG_RD_OWN);
+  wire req_fire = rqt_req_valid && lnk_req_ready && req_read;
+
+  reg [EV_N-1:0] event_now;
+
+  always @(*) begin
+    event_now = {EV_N{1'b0}};
+    event_now[EV_LOOKUP] = res_lookup;
+    event_now[EV_HIT] = res_lookup && rfa_res_hit;
+    event_now[EV_MISS] = res_lookup && !rfa_res_hit;
+    event_now[EV_ALLOC] = rfa_res_valid && res_read && !rfa_res_hit && !rfa_res_retry &&
+        !rfa_res_park_slot;
+    event_now[EV_VICTIM] = rfa_res_vic_valid;
+    event_now[EV_BACKINV] = binv_fire;
+    event_now[EV_WRITEBACK] = llc_wb_valid && llc_wb_ready && (llc_wb_opc == AEG_LLC_WB_DIRTY);
+    event_now[EV_HOME_SNOOP] = hom_snp_valid && lnk_snp_ready;
+    event_now[EV_UNSNOOPED] = req_fire && (req_sset == {AEG_SOCKS{1'b0}});
+    event_now[EV_REPLAY] = req_fire && rqt_req_msg[AEG_MSG_FLG];
+    event_now[EV_SNOOP_NO_LLC] = rfa_res_valid && res_snoop && !rfa_res_line_pres;
+    event_now[EV_EPOCH] = cnt_epoch_flip;
+    event_now[EV_SWEEP] = cnt_sweep_start;
+  end
+
+  // event pulses, registered ahead of the counters
+  reg [EV_N-1:0] event_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_q <= {EV_N{1'b0}};
+    end else begin
+      event_q <= event_now;
+    end
+  end
+
+  // counters
+  reg [CNT_W-1:0] count_q[0:EV_N-1];
+  integer e;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (e = 0; e < EV_N; e = e + 1) begin
+        count_q[e] <= {CNT_W{1'b0}};
+      end
+    end else begin
+      for (e = 0; e < EV_N; e = e + 1) begin
+        if (event_q[e]) begin
+          count_q[e] <= count_q[e] + {{(CNT_W - 1) {1'b0}}, 1'b1};
+        end
+      end
+    end
+  end
+
+  assign cnt_index_ok = cnt_index < EV_N;
+
+  always @(*) begin
+    cnt_rdata = {CNT_W{1'b0}};
+    for (e = 0; e < EV_N; e = e + 1) begin
+      if (cnt_index == e[3:0]) begin
+        cnt_rdata = count_q[e];
+      end
+    end
+  end
+
+endmodule
