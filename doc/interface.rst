@@ -778,9 +778,16 @@ socket's new snoops set.
 
 A socket leaves the system when software writes 1 to ``LEAVE`` after stopping
 the socket's cores. The bridge refuses new reads on ``llc_req`` (writebacks
-and clean evictions still drain), waits for every read tracker to retire, runs
-the flush sweep, waits for every tracker, and then sets ``STATUS.DEPARTED``.
-Its home agent and snoop responder keep working. Software then removes the
+and clean evictions still drain), waits for every read tracker to retire and
+runs the flush sweep. It then waits until no requester tracker is allocated,
+every back-invalidation slot is free and nothing is owed by the LLC, and sets
+``STATUS.DEPARTED``. The LLC owes a response for every snoop result that sent
+the snoop to the LLC (``rfa_res_line_pres`` high) and for every BackInv sent,
+until the response is accepted on ``llc_snp_rsp``. The snoop is counted from
+its result rather than from ``llc_snp``, because a SnpInv has cleared the
+presence bit while its LLC snoop may still wait for the port. Its home agent
+and snoop responder keep working, and no LLC snoop is sent while
+``STATUS.DEPARTED`` is set. Software then removes the
 socket from the member mask of every other socket. To join, every member adds
 the new socket, and once each reports its previous epoch drained, software
 sets ``REQ_EN`` on the new socket.

@@ -54,6 +54,7 @@ module aeg_cfg (
     input wire [3:0] rqt_err_code,
     input wire [31:0] rqt_err_info,
     input wire [2:0] lnk_port_up,
+    input wire [3:0] biv_free_mask,
 
     // event sources
     input wire rfa_res_valid,
@@ -66,6 +67,8 @@ module aeg_cfg (
     input wire llc_snp_valid,
     input wire llc_snp_ready,
     input wire [1:0] llc_snp_opc,
+    input wire llc_snp_rsp_valid,
+    input wire llc_snp_rsp_ready,
     input wire llc_wb_valid,
     input wire llc_wb_ready,
     input wire llc_wb_opc,
@@ -162,6 +165,7 @@ module aeg_cfg (
   wire hit_link_status = paddr == AEG_REG_LINK_STATUS;
   wire cnt_index_ok;
   wire [31:0] cnt_rdata;
+  wire cnt_llc_idle;
   wire cnt_region = paddr[AEG_APB_AW-1:CNT_REGION_LSB] ==
       AEG_REG_CNT_BASE[AEG_APB_AW-1:CNT_REGION_LSB];
   wire hit_cnt = cnt_region && (paddr[1:0] == 2'd0) && cnt_index_ok;
@@ -422,7 +426,7 @@ module aeg_cfg (
     end
   end
 
-  // event counters
+  // event counters and outstanding llc work
   aeg_cfg_cnt u_cnt (
       .clk(clk),
       .rst_n(rst_n),
@@ -436,6 +440,8 @@ module aeg_cfg (
       .llc_snp_valid(llc_snp_valid),
       .llc_snp_ready(llc_snp_ready),
       .llc_snp_opc(llc_snp_opc),
+      .llc_snp_rsp_valid(llc_snp_rsp_valid),
+      .llc_snp_rsp_ready(llc_snp_rsp_ready),
       .llc_wb_valid(llc_wb_valid),
       .llc_wb_ready(llc_wb_ready),
       .llc_wb_opc(llc_wb_opc),
@@ -448,8 +454,14 @@ module aeg_cfg (
       .cnt_sweep_start(cfg_swp_way_start || cfg_swp_depart_start || cfg_swp_flush_start),
       .cnt_index(paddr[CNT_REGION_LSB-1:2]),
       .cnt_index_ok(cnt_index_ok),
-      .cnt_rdata(cnt_rdata)
+      .cnt_rdata(cnt_rdata),
+      .cnt_llc_idle(cnt_llc_idle)
   );
+
+  // departed once no tracker is allocated, every back-invalidation slot is free and no llc
+  // snoop or back-invalidation is owed
+  wire drain_done = (rqt_epoch_active == 2'b00) && (biv_free_mask == {AEG_BIV_N{1'b1}}) &&
+      cnt_llc_idle;
 
   // leave sequence
   always @(posedge clk or negedge rst_n) begin
@@ -471,7 +483,7 @@ module aeg_cfg (
           end
         end
         LV_DRAIN: begin
-          if (rqt_epoch_active == 2'b00) begin
+          if (drain_done) begin
             leave_state_q <= LV_DEPARTED;
           end
         end

@@ -15,6 +15,8 @@ module aeg_cfg_cnt (
     input wire llc_snp_valid,
     input wire llc_snp_ready,
     input wire [1:0] llc_snp_opc,
+    input wire llc_snp_rsp_valid,
+    input wire llc_snp_rsp_ready,
     input wire llc_wb_valid,
     input wire llc_wb_ready,
     input wire llc_wb_opc,
@@ -36,7 +38,10 @@ module aeg_cfg_cnt (
     // counter read, index of the 32-bit word in the region
     input wire [3:0] cnt_index,
     output wire cnt_index_ok,
-    output reg [31:0] cnt_rdata
+    output reg [31:0] cnt_rdata,
+
+    // no llc snoop or back-invalidation owed
+    output wire cnt_llc_idle
 );
 
   `include "aeg_defs.vh"
@@ -58,12 +63,18 @@ module aeg_cfg_cnt (
   localparam EV_N = 13;
   localparam CNT_W = 32;
 
+  // outstanding llc work, at most 48 snoops and 256 back-invalidations
+  localparam OWED_W = 10;
+  localparam [OWED_W-1:0] OWED_ONE = {{(OWED_W - 1) {1'b0}}, 1'b1};
+
   // event decode
   wire res_read = (rfa_res_type == AEG_OP_RD_SHARED) || (rfa_res_type == AEG_OP_RD_OWN);
   wire res_snoop = (rfa_res_type == AEG_OP_SNP_SHARED) || (rfa_res_type == AEG_OP_SNP_INV);
   wire res_lookup = rfa_res_valid && (res_read || res_snoop);
+  wire res_to_llc = rfa_res_valid && res_snoop && rfa_res_line_pres;
 
   wire llc_snp_fire = llc_snp_valid && llc_snp_ready;
+  wire llc_rsp_fire = llc_snp_rsp_valid && llc_snp_rsp_ready;
   wire binv_fire = llc_snp_fire && (llc_snp_opc == AEG_LLC_BACK_INV);
 
   wire [AEG_OPC_W-1:0] req_opc = rqt_req_msg[AEG_MSG_OPC_LSB+:AEG_OPC_W];
@@ -93,12 +104,18 @@ module aeg_cfg_cnt (
 
   // event pulses, registered ahead of the counters
   reg [EV_N-1:0] event_q;
+  reg to_llc_q;
+  reg rsp_taken_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       event_q <= {EV_N{1'b0}};
+      to_llc_q <= 1'b0;
+      rsp_taken_q <= 1'b0;
     end else begin
       event_q <= event_now;
+      to_llc_q <= res_to_llc;
+      rsp_taken_q <= llc_rsp_fire;
     end
   end
 
@@ -130,5 +147,24 @@ module aeg_cfg_cnt (
       end
     end
   end
+
+  // llc snoops decided at lookup and not yet answered, and back-invalidations sent and not yet
+  // answered. a snoop is counted from its result, not from llc_snp, because a SnpInv clears the
+  // presence bit at lookup while its llc snoop can still wait for the port.
+  reg [OWED_W-1:0] owed_q;
+  wire [OWED_W-1:0] owed_add = ({OWED_W{to_llc_q}} & OWED_ONE) +
+      ({OWED_W{event_q[EV_BACKINV]}} & OWED_ONE);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_q <= {OWED_W{1'b0}};
+    end else begin
+      owed_q <= owed_q + owed_add - ({OWED_W{rsp_taken_q}} & OWED_ONE);
+    end
+  end
+
+  // a snoop result on the bus now is not in the count yet
+  assign cnt_llc_idle = (owed_q == {OWED_W{1'b0}}) && !to_llc_q && !event_q[EV_BACKINV] &&
+      !res_to_llc;
 
 endmodule

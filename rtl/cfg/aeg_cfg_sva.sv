@@ -17,8 +17,14 @@ module aeg_cfg_sva (
     input wire [1:0] rqt_epoch_active,
     input wire cfg_swp_way_start,
     input wire cfg_swp_depart_start,
-    input wire cfg_swp_flush_start
+    input wire cfg_swp_flush_start,
+    input wire [2:0] leave_state_q,
+    input wire drain_done,
+    input wire llc_snp_valid,
+    input wire llc_snp_ready
 );
+
+  localparam [2:0] LV_DEPARTED = 3'd4;
 
   localparam [5:0] SHIFT_MIN = 6'd12;
   localparam [5:0] SHIFT_MAX = 6'd46;
@@ -63,6 +69,13 @@ module aeg_cfg_sva (
   // reads refused while leaving
   a_leave :
   assert property (@(posedge clk) disable iff (off) leave_q |-> !cfg_req_enable);
+
+  // departed only with nothing owed to or by the llc, and nothing sent to it afterwards
+  wire departed = leave_state_q == LV_DEPARTED;
+  a_departed_drained :
+  assert property (@(posedge clk) disable iff (off) $rose(departed) |-> $past(drain_done));
+  a_departed_no_snoop :
+  assert property (@(posedge clk) disable iff (off) departed |-> !(llc_snp_valid && llc_snp_ready));
 
   // one sweep start at a time, spaced apart
   a_one_start :
