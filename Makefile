@@ -21,11 +21,12 @@ all: ci
 
 ci: lint test elab mutants planted
 
-# lint of the shipped design and of its bound checkers
+# lint of the shipped design and of its bound checkers, and the register header against the map
 lint:
 	verilator --lint-only -Wall $(INC) $(RTL) --top-module aeg_top
 	slang -Werror $(INC) $(RTL) --top aeg_top -q
 	slang -Werror $(INC) $(RTL) -f rtl/sva.f --top aeg_top -q
+	python3 sw/check_regs.py doc/interface.rst sw/aeg_regs.h
 
 # self-checking unit and top-level tests, fixed seeds
 test:

@@ -801,6 +801,12 @@ reset as given under Clock and reset. Writes honour
 ``pstrb``. An access to an unmapped address, a write to a read-only register,
 or a write of an illegal value answers with ``pslverr`` and changes nothing.
 
+The C header ``sw/aeg_regs.h`` gives every register's offset as
+``AEG_REG_<register>``, its reset value as ``AEG_<register>_RESET``, and every
+field as ``AEG_<register>_<field>_SHIFT`` and ``_MASK``, with ``_MIN`` and
+``_MAX`` for a field with a legal range. ``make lint`` checks the header
+against the table below.
+
 .. list-table:: Register map
    :header-rows: 1
 
@@ -813,7 +819,7 @@ or a write of an illegal value answers with ``pslverr`` and changes nothing.
      - ID
      - RO
      - 0xAE650100
-     - Block identifier
+     - block identifier
    * - 0x004
      - HOME
      - RW
@@ -823,121 +829,121 @@ or a write of an illegal value answers with ``pslverr`` and changes nothing.
    * - 0x008
      - MODE_SHADOW
      - RW
-     - see fields
-     - [0] FILTER_EN (1), [15:8] WAY_MASK (0xFF, never 0),
-       [19:16] MEMBERS (``socket_present``)
+     - 0x0000FF01, MEMBERS from ``socket_present``
+     - [0] FILTER_EN, [15:8] WAY_MASK (never 0), [19:16] MEMBERS
    * - 0x00C
      - MODE_ACTIVE
      - RO
-     - see fields
-     - same fields as MODE_SHADOW, [31] EPOCH (0)
+     - 0x0000FF01, MEMBERS from ``socket_present``
+     - [0] FILTER_EN, [15:8] WAY_MASK, [19:16] MEMBERS, [31] EPOCH
    * - 0x010
      - APPLY
      - WO
-     - 0
-     - [0] write 1 to apply the shadow mode at the next epoch boundary
+     - 0x00000000
+     - [0] GO, write 1 to apply the shadow mode at the next epoch boundary
    * - 0x014
      - STATUS
      - RO
-     - 0
+     - 0x00000000
      - [0] INIT_DONE, [1] APPLY_PENDING, [2] PREV_EPOCH_DRAINED,
        [3] SWEEP_BUSY, [4] DEPARTED, [5] READS_ACTIVE
    * - 0x018
      - REQ_EN
      - RW
-     - 1
-     - [0] accept reads on ``llc_req``
+     - 0x00000001
+     - [0] ENABLE, accept reads on ``llc_req``
    * - 0x01C
      - LEAVE
      - RW
-     - 0
-     - [0] leave the system (refuse reads, drain, flush)
+     - 0x00000000
+     - [0] ENABLE, leave the system (refuse reads, drain, flush)
    * - 0x020
      - ERR_STATUS
      - RW1C
-     - 0
+     - 0x00000000
      - [0] FLIT, [1] CREDIT, [2] UNEXPECTED, [3] PROTOCOL
    * - 0x024
      - ERR_INFO
      - RO
-     - 0
-     - first error since ERR_STATUS was clear: [1:0] port, [5:2] opcode,
-       [9:6] code, [31:10] low bits of the line address
+     - 0x00000000
+     - first error since ERR_STATUS was clear, [1:0] PORT, [5:2] OPCODE,
+       [9:6] CODE, [31:10] ADDR (low bits of the line address)
    * - 0x028
      - IRQ_EN
      - RW
-     - 0
-     - [3:0] enable per ERR_STATUS bit
+     - 0x00000000
+     - [0] FLIT, [1] CREDIT, [2] UNEXPECTED, [3] PROTOCOL, one enable per
+       ERR_STATUS bit
    * - 0x02C
      - LINK_STATUS
      - RO
-     - 0
-     - [2:0] port up
+     - 0x00000000
+     - [2:0] UP, one bit per link port
    * - 0x100
      - CNT_LOOKUP
      - RO
-     - 0
-     - [31:0] COUNT, lookups
+     - 0x00000000
+     - lookups
    * - 0x104
      - CNT_HIT
      - RO
-     - 0
-     - [31:0] COUNT, hits
+     - 0x00000000
+     - hits
    * - 0x108
      - CNT_MISS
      - RO
-     - 0
-     - [31:0] COUNT, misses
+     - 0x00000000
+     - misses
    * - 0x10C
      - CNT_ALLOC
      - RO
-     - 0
-     - [31:0] COUNT, allocations
+     - 0x00000000
+     - allocations
    * - 0x110
      - CNT_VICTIM
      - RO
-     - 0
-     - [31:0] COUNT, victims
+     - 0x00000000
+     - victims
    * - 0x114
      - CNT_BACKINV
      - RO
-     - 0
-     - [31:0] COUNT, BackInvs sent
+     - 0x00000000
+     - BackInvs sent
    * - 0x118
      - CNT_WRITEBACK
      - RO
-     - 0
-     - [31:0] COUNT, writebacks
+     - 0x00000000
+     - writebacks
    * - 0x11C
      - CNT_HOME_SNOOP
      - RO
-     - 0
-     - [31:0] COUNT, snoop messages of the home
+     - 0x00000000
+     - snoop messages of the home
    * - 0x120
      - CNT_UNSNOOPED
      - RO
-     - 0
-     - [31:0] COUNT, requests with an empty snoop set
+     - 0x00000000
+     - requests with an empty snoop set
    * - 0x124
      - CNT_REPLAY
      - RO
-     - 0
-     - [31:0] COUNT, replays
+     - 0x00000000
+     - replays
    * - 0x128
      - CNT_SNOOP_NO_LLC
      - RO
-     - 0
-     - [31:0] COUNT, snoops answered without the LLC
+     - 0x00000000
+     - snoops answered without the LLC
    * - 0x12C
      - CNT_EPOCH
      - RO
-     - 0
-     - [31:0] COUNT, epoch switches
+     - 0x00000000
+     - epoch switches
    * - 0x130
      - CNT_SWEEP
      - RO
-     - 0
-     - [31:0] COUNT, sweeps started
+     - 0x00000000
+     - sweeps started
 
 ``irq`` is high while ``ERR_STATUS & IRQ_EN`` is not zero.
 
