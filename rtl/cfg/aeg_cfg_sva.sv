@@ -21,7 +21,17 @@ module aeg_cfg_sva (
     input wire [2:0] leave_state_q,
     input wire drain_done,
     input wire llc_snp_valid,
-    input wire llc_snp_ready
+    input wire llc_snp_ready,
+    input wire lnk_err_valid,
+    input wire [3:0] lnk_err_code,
+    input wire hom_err_valid,
+    input wire [3:0] hom_err_code,
+    input wire rqt_err_valid,
+    input wire [3:0] rqt_err_code,
+    input wire [3:0] err_set,
+    input wire [3:0] err_kept,
+    input wire [31:0] err_info,
+    input wire [31:0] err_info_q
 );
 
   localparam [2:0] LV_DEPARTED = 3'd4;
@@ -50,6 +60,29 @@ module aeg_cfg_sva (
   assert property (@(posedge clk) disable iff (!armed) pready == rst_n);
   a_err_in_access :
   assert property (@(posedge clk) disable iff (!armed) pslverr |-> psel && penable && pready);
+
+  // error reports name an ERR_STATUS bit
+  a_lnk_err_code :
+  assert property (@(posedge clk) disable iff (off) lnk_err_valid |-> lnk_err_code < 4'd4);
+  a_hom_err_code :
+  assert property (@(posedge clk) disable iff (off) hom_err_valid |-> hom_err_code < 4'd4);
+  a_rqt_err_code :
+  assert property (@(posedge clk) disable iff (off) rqt_err_valid |-> rqt_err_code < 4'd4);
+
+  // a reported bit is set, and only a write clears one
+  a_err_set :
+  assert property (@(posedge clk) disable iff (off) err_set != 4'd0 |=>
+      (err_status_q & $past(err_set)) == $past(err_set));
+  a_err_only_reports :
+  assert property (@(posedge clk) disable iff (off) 1'b1 |=>
+      (err_status_q & ~$past(err_status_q) & ~$past(err_set)) == 4'd0);
+
+  // ERR_INFO holds the first error since ERR_STATUS was clear
+  a_info_first :
+  assert property (@(posedge clk) disable iff (off) err_set != 4'd0 && err_kept == 4'd0 |=>
+      err_info_q == $past(err_info));
+  a_info_kept :
+  assert property (@(posedge clk) disable iff (off) err_kept != 4'd0 |=> $stable(err_info_q));
 
   // interrupt and legal values
   a_irq :
