@@ -1510,6 +1510,7 @@ module tb_top;
   endtask
 
   `include "tb_tests_modes.svh"
+  `include "tb_tests_counters.svh"
 
   // end of test
   int latency = -1;
@@ -1614,6 +1615,7 @@ module tb_top;
       "link_errors": test_link_errors();
       "way_mask_reduce": test_way_mask_reduce();
       "filter_toggle": test_filter_toggle();
+      "counters": test_counters();
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
