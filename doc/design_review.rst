@@ -4,7 +4,8 @@ Design review
 The plan of the bridge was reviewed before design work by reviewers who had no
 part in it. They worked concrete cases through the plan and reported only the
 faults they could show. A second reading of the plan against the requirements
-found five more cases (SR-1 to SR-5). Every fix below is part of the
+found five more cases (SR-1 to SR-5), and faults found later in the design
+itself are listed as IF-1 onward. Every fix below is part of the
 specification. The last column names the test or model run that covers the
 case, or says plainly that none does yet.
 
@@ -125,6 +126,30 @@ Tests are named as bench/test (``make test`` runs them, list in
      - Four-entry write buffers.
      - rfa/random_busy (write buffers never overflow, checked by assertion);
        no throughput figure yet
+   * - IF-1
+     - The APB slave completed reads while the registers were in reset and
+       in the synchronizer cycles after it, so a port accepted transfers
+       with the logic behind it in reset.
+     - rule broken
+     - ``pready`` stays low until the synchronized reset has ended, for
+       reads and writes, and the first transfer completes on the third
+       edge after ``rst_n`` rises.
+     - top/reset_first_cycle, top/regs; assertion of ``pready`` against
+       the unit's reset
+   * - IF-2
+     - A leaving socket reported Departed with LLC snoops and BackInvs
+       still outstanding. A SnpInv clears the presence bit at lookup, so
+       the flush can miss a line that the LLC still holds, and a count
+       taken only from ``llc_snp`` misses a SnpInv that still waits for the
+       LLC port.
+     - inclusion broken
+     - Departed waits until every back-invalidation slot is free and a
+       count of LLC work owed is zero. A snoop is counted from its lookup
+       result and a BackInv from ``llc_snp``, and each LLC response takes
+       one off.
+     - assertions that Departed follows the drain, that no LLC snoop is
+       sent while departed and that the count never wraps; no leave test
+       in the test list yet
    * - SR-1
      - A snoop to a line whose BackInv is outstanding is answered I before
        the BackInv response with the dirty data, so the home grants the

@@ -98,7 +98,32 @@ the unit channels through a round-robin merge with one register.
 Configuration (aeg_cfg)
 -----------------------
 
+The APB slave decodes ``paddr`` in the access phase and drives ``prdata``
+from a multiplexer of the register images, so a transfer completes with no
+wait state. ``pready`` is the synchronized reset itself, which keeps every
+transfer waiting while the registers are in reset and lets the first cycle
+after it complete one.
+
 The member mask follows the ``socket_present`` strap until the first clock
 after reset. Sweep starts are issued one at a time, at least three cycles
 apart and only while no sweep is busy. Writing 0 to ``LEAVE`` cancels a leave
 that has not finished.
+
+The leave sequence moves through four states: waiting for the read trackers,
+the flush sweep, the drain and Departed. The drain ends when the requester
+reports no tracker of either epoch, ``biv_free_mask`` shows every slot free
+and a 10-bit count of the LLC work owed is zero. The count adds one for each
+snoop result that goes to the LLC and each BackInv sent, and subtracts one for
+each response accepted on ``llc_snp_rsp``. Its inputs are registered, so a
+snoop result that is on the bus in the cycle of the check holds the drain back
+directly.
+
+The event counters are kept in ``aeg_cfg_cnt``. Thirteen event pulses are
+decoded from the result bus, the LLC ports, the message channels and the
+epoch and sweep logic, registered in one stage, and each increments a 32-bit
+counter in the next cycle. The same register stage feeds the owed count. A
+read selects a counter with ``paddr[5:2]``.
+
+Error reports are merged with a fixed priority (link, home, requester) into
+``ERR_INFO`` when ``ERR_STATUS`` is clear after this cycle's write, and every
+reported bit is set at once.
