@@ -332,7 +332,9 @@ module aeg_cfg (
     end
   endfunction
 
-  wire [AEG_ERR_W-1:0] err_clear = (write_ok && hit_err_status && low_byte) ?
+  // ERR_STATUS writes are never refused, so the clear skips the error decode and keeps the
+  // ERR_INFO capture off the address path into pslverr
+  wire [AEG_ERR_W-1:0] err_clear = (write && hit_err_status && low_byte) ?
       pwdata[AEG_ERR_W-1:0] : {AEG_ERR_W{1'b0}};
   wire [AEG_ERR_W-1:0] err_kept = err_status_q & ~err_clear;
   wire [AEG_ERR_W-1:0] err_set = err_bit(lnk_err_valid, lnk_err_code) |
