@@ -790,7 +790,10 @@ and snoop responder keep working, and no LLC snoop is sent while
 ``STATUS.DEPARTED`` is set. Software then removes the
 socket from the member mask of every other socket. To join, every member adds
 the new socket, and once each reports its previous epoch drained, software
-sets ``REQ_EN`` on the new socket.
+sets ``REQ_EN`` on the new socket. Writing 0 to ``LEAVE`` ends a leave,
+finished or not, and clears ``STATUS.DEPARTED``, so a socket that rejoins
+without a reset clears ``LEAVE`` before it sets ``REQ_EN``. A flush sweep
+that has started runs to its end.
 
 Registers
 ---------
