@@ -45,8 +45,7 @@ module aeg_cfg_cnt_sva (
   a_alloc_missed :
   assert property (@(posedge clk) disable iff (off) event_q[EV_ALLOC] |-> event_q[EV_MISS]);
   a_snoop_split :
-  assert property (@(posedge clk) disable iff (off)
-      !(to_llc_q && event_q[EV_SNOOP_NO_LLC]));
+  assert property (@(posedge clk) disable iff (off) !(to_llc_q && event_q[EV_SNOOP_NO_LLC]));
 
 endmodule
 
