@@ -139,11 +139,13 @@ module aeg_cfg_cnt (
 
   assign cnt_index_ok = cnt_index < EV_N;
 
+  integer r;
+
   always @(*) begin
     cnt_rdata = {CNT_W{1'b0}};
-    for (e = 0; e < EV_N; e = e + 1) begin
-      if (cnt_index == e[3:0]) begin
-        cnt_rdata = count_q[e];
+    for (r = 0; r < EV_N; r = r + 1) begin
+      if (cnt_index == r[3:0]) begin
+        cnt_rdata = count_q[r];
       end
     end
   end
