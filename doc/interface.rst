@@ -17,19 +17,26 @@ Clock and reset
 ---------------
 
 The block has one clock (``clk``, 600 MHz in the reference ASAP7 flow) and one
-active-low asynchronous reset (``rst_n``). The reset is deasserted internally
-through a two-stage synchronizer, so internal logic leaves reset on the second
-rising edge of ``clk`` after ``rst_n`` rises.
+active-low asynchronous reset (``rst_n``). The reset is asserted at once and
+deasserted internally through a two-stage synchronizer, so internal logic
+leaves reset on the second rising edge of ``clk`` after ``rst_n`` rises and
+takes its first new values on the third.
 
 After reset the filter is invalidated by an initialization walk of 256 cycles
 (all four banks in parallel). Every ready output of an input channel
 (``llc_req_ready``, ``llc_wb_ready``, ``llc_snp_rsp_ready``, ``mem_rsp_ready``
 and ``lnk_rx_ready``) is low while the block is in reset and until the walk has
-finished, and no output channel is valid then. The APB slave is usable in the
-first cycle after ``rst_n`` rises. A read completes at once, with the reset
-values, and a write is held with ``pready`` low for up to two cycles until the
-synchronized reset has ended. ``STATUS.INIT_DONE`` reads 1 once the walk has
-finished.
+finished, and no output channel is valid then. ``STATUS.INIT_DONE`` reads 1
+once the walk has finished.
+
+The APB slave holds ``pready`` low while ``rst_n`` is low and until the
+synchronized reset has ended, for reads and writes alike, so no transfer
+completes while the registers are in reset. The first transfer can complete on
+the third rising edge of ``clk`` after ``rst_n`` rises. A transfer whose access
+phase starts earlier is extended with wait states until that edge and then
+completes normally, a read returning the reset values. When ``rst_n`` rises
+within the setup or hold window of an edge, the synchronizer may count that
+edge or not, so the first completion can come one edge later.
 
 A reset returns the whole block to its reset state: every tracker is free, the
 filter is invalid, credits are reinitialized over the links and the registers
@@ -771,20 +778,37 @@ socket's new snoops set.
 
 A socket leaves the system when software writes 1 to ``LEAVE`` after stopping
 the socket's cores. The bridge refuses new reads on ``llc_req`` (writebacks
-and clean evictions still drain), waits for every read tracker to retire, runs
-the flush sweep, waits for every tracker, and then sets ``STATUS.DEPARTED``.
-Its home agent and snoop responder keep working. Software then removes the
+and clean evictions still drain), waits for every read tracker to retire and
+runs the flush sweep. It then waits until no requester tracker is allocated,
+every back-invalidation slot is free and nothing is owed by the LLC, and sets
+``STATUS.DEPARTED``. The LLC owes a response for every snoop result that sent
+the snoop to the LLC (``rfa_res_line_pres`` high) and for every BackInv sent,
+until the response is accepted on ``llc_snp_rsp``. The snoop is counted from
+its result rather than from ``llc_snp``, because a SnpInv has cleared the
+presence bit while its LLC snoop may still wait for the port. Its home agent
+and snoop responder keep working, and no LLC snoop is sent while
+``STATUS.DEPARTED`` is set. Software then removes the
 socket from the member mask of every other socket. To join, every member adds
 the new socket, and once each reports its previous epoch drained, software
-sets ``REQ_EN`` on the new socket.
+sets ``REQ_EN`` on the new socket. Writing 0 to ``LEAVE`` ends a leave,
+finished or not, and clears ``STATUS.DEPARTED``, so a socket that rejoins
+without a reset clears ``LEAVE`` before it sets ``REQ_EN``. A flush sweep
+that has started runs to its end.
 
 Registers
 ---------
 
-The APB4 slave decodes ``paddr[11:0]``, answers with no wait state
-(``pready`` high in the access phase) and ignores ``pprot``. Writes honour
+The APB4 slave decodes ``paddr[11:0]`` and ignores ``pprot``. Out of reset
+it answers with no wait state (``pready`` high in the access phase), and in
+reset as given under Clock and reset. Writes honour
 ``pstrb``. An access to an unmapped address, a write to a read-only register,
 or a write of an illegal value answers with ``pslverr`` and changes nothing.
+
+The C header ``sw/aeg_regs.h`` gives every register's offset as
+``AEG_REG_<register>``, its reset value as ``AEG_<register>_RESET``, and every
+field as ``AEG_<register>_<field>_SHIFT`` and ``_MASK``, with ``_MIN`` and
+``_MAX`` for a field with a legal range. ``make lint`` checks the header
+against the table below.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -798,7 +822,7 @@ or a write of an illegal value answers with ``pslverr`` and changes nothing.
      - ID
      - RO
      - 0xAE650100
-     - Block identifier
+     - block identifier
    * - 0x004
      - HOME
      - RW
@@ -808,63 +832,180 @@ or a write of an illegal value answers with ``pslverr`` and changes nothing.
    * - 0x008
      - MODE_SHADOW
      - RW
-     - see fields
-     - [0] FILTER_EN (1), [15:8] WAY_MASK (0xFF, never 0),
-       [19:16] MEMBERS (``socket_present``)
+     - 0x0000FF01, MEMBERS from ``socket_present``
+     - [0] FILTER_EN, [15:8] WAY_MASK (never 0), [19:16] MEMBERS
    * - 0x00C
      - MODE_ACTIVE
      - RO
-     - see fields
-     - same fields as MODE_SHADOW, [31] EPOCH (0)
+     - 0x0000FF01, MEMBERS from ``socket_present``
+     - [0] FILTER_EN, [15:8] WAY_MASK, [19:16] MEMBERS, [31] EPOCH
    * - 0x010
      - APPLY
      - WO
-     - 0
-     - [0] write 1 to apply the shadow mode at the next epoch boundary
+     - 0x00000000
+     - [0] GO, write 1 to apply the shadow mode at the next epoch boundary
    * - 0x014
      - STATUS
      - RO
-     - 0
+     - 0x00000000
      - [0] INIT_DONE, [1] APPLY_PENDING, [2] PREV_EPOCH_DRAINED,
        [3] SWEEP_BUSY, [4] DEPARTED, [5] READS_ACTIVE
    * - 0x018
      - REQ_EN
      - RW
-     - 1
-     - [0] accept reads on ``llc_req``
+     - 0x00000001
+     - [0] ENABLE, accept reads on ``llc_req``
    * - 0x01C
      - LEAVE
      - RW
-     - 0
-     - [0] leave the system (refuse reads, drain, flush)
+     - 0x00000000
+     - [0] ENABLE, leave the system (refuse reads, drain, flush)
    * - 0x020
      - ERR_STATUS
      - RW1C
-     - 0
+     - 0x00000000
      - [0] FLIT, [1] CREDIT, [2] UNEXPECTED, [3] PROTOCOL
    * - 0x024
      - ERR_INFO
      - RO
-     - 0
-     - first error since ERR_STATUS was clear: [1:0] port, [5:2] opcode,
-       [9:6] code, [31:10] low bits of the line address
+     - 0x00000000
+     - first error since ERR_STATUS was clear, [1:0] PORT, [5:2] OPCODE,
+       [9:6] CODE, [31:10] ADDR (low bits of the line address)
    * - 0x028
      - IRQ_EN
      - RW
-     - 0
-     - [3:0] enable per ERR_STATUS bit
+     - 0x00000000
+     - [0] FLIT, [1] CREDIT, [2] UNEXPECTED, [3] PROTOCOL, one enable per
+       ERR_STATUS bit
    * - 0x02C
      - LINK_STATUS
      - RO
-     - 0
-     - [2:0] port up
+     - 0x00000000
+     - [2:0] UP, one bit per link port
    * - 0x100
-     - counters
+     - CNT_LOOKUP
      - RO
-     - 0
-     - event counters, 32 bits each, wrapping
+     - 0x00000000
+     - lookups
+   * - 0x104
+     - CNT_HIT
+     - RO
+     - 0x00000000
+     - hits
+   * - 0x108
+     - CNT_MISS
+     - RO
+     - 0x00000000
+     - misses
+   * - 0x10C
+     - CNT_ALLOC
+     - RO
+     - 0x00000000
+     - allocations
+   * - 0x110
+     - CNT_VICTIM
+     - RO
+     - 0x00000000
+     - victims
+   * - 0x114
+     - CNT_BACKINV
+     - RO
+     - 0x00000000
+     - BackInvs sent
+   * - 0x118
+     - CNT_WRITEBACK
+     - RO
+     - 0x00000000
+     - writebacks
+   * - 0x11C
+     - CNT_HOME_SNOOP
+     - RO
+     - 0x00000000
+     - snoop messages of the home
+   * - 0x120
+     - CNT_UNSNOOPED
+     - RO
+     - 0x00000000
+     - requests with an empty snoop set
+   * - 0x124
+     - CNT_REPLAY
+     - RO
+     - 0x00000000
+     - replays
+   * - 0x128
+     - CNT_SNOOP_NO_LLC
+     - RO
+     - 0x00000000
+     - snoops answered without the LLC
+   * - 0x12C
+     - CNT_EPOCH
+     - RO
+     - 0x00000000
+     - epoch switches
+   * - 0x130
+     - CNT_SWEEP
+     - RO
+     - 0x00000000
+     - sweeps started
 
 ``irq`` is high while ``ERR_STATUS & IRQ_EN`` is not zero.
+
+Event counters
+~~~~~~~~~~~~~~
+
+Each event counter is a 32-bit read-only register that is cleared by reset,
+adds one per event and wraps to 0 after 0xFFFFFFFF. Every other address from
+0x134 to 0x1FF is unmapped. An event is registered once before it reaches its
+counter, so an event in cycle t is included in a read whose access phase is in
+cycle t+2 or later. No counter sees more than one event per cycle.
+
+The events are defined on the result bus and the channels of the unit
+interfaces, where a transfer is a cycle with valid and ready both high. A read
+result is a result of type RdShared or RdOwn, and a snoop result one of type
+SnpShared or SnpInv. Initialization ops have no result, and neither has an op
+killed in P1.
+
+.. list-table:: Counted events
+   :header-rows: 1
+
+   * - Counter
+     - Event
+   * - CNT_LOOKUP
+     - A read result or a snoop result. A read that is given Retry or waits
+       for a slot is counted again at each later result.
+   * - CNT_HIT
+     - A read or snoop result with ``rfa_res_hit`` high
+   * - CNT_MISS
+     - A read or snoop result with ``rfa_res_hit`` low, so CNT_LOOKUP is
+       the sum of CNT_HIT and CNT_MISS
+   * - CNT_ALLOC
+     - A read result with ``rfa_res_hit``, ``rfa_res_retry`` and
+       ``rfa_res_park_slot`` low, which allocates an entry
+   * - CNT_VICTIM
+     - A result of any op with ``rfa_res_vic_valid`` high, an entry with
+       presence bits moved into a back-invalidation slot by a read or a
+       sweep. Victims without presence bits are dropped and not counted.
+   * - CNT_BACKINV
+     - A transfer on ``llc_snp`` with opcode BackInv
+   * - CNT_WRITEBACK
+     - A transfer on ``llc_wb`` with opcode WbDirty
+   * - CNT_HOME_SNOOP
+     - A transfer on ``hom_snp``, one per snooped socket, the home's own
+       socket included
+   * - CNT_UNSNOOPED
+     - A transfer on ``rqt_req`` of RdShared or RdOwn whose set field is zero
+   * - CNT_REPLAY
+     - A transfer on ``rqt_req`` of RdShared or RdOwn with the replay flag
+       set
+   * - CNT_SNOOP_NO_LLC
+     - A snoop result with ``rfa_res_line_pres`` low, which is answered
+       without an LLC snoop
+   * - CNT_EPOCH
+     - A flip of ``MODE_ACTIVE.EPOCH``. The counter shows it one cycle after
+       ``MODE_ACTIVE`` does.
+   * - CNT_SWEEP
+     - A pulse on ``cfg_swp_way_start``, ``cfg_swp_depart_start`` or
+       ``cfg_swp_flush_start``, which starts a way, departure or flush sweep
 
 Unit interfaces
 ---------------

@@ -17,8 +17,24 @@ module aeg_cfg_sva (
     input wire [1:0] rqt_epoch_active,
     input wire cfg_swp_way_start,
     input wire cfg_swp_depart_start,
-    input wire cfg_swp_flush_start
+    input wire cfg_swp_flush_start,
+    input wire [2:0] leave_state_q,
+    input wire drain_done,
+    input wire llc_snp_valid,
+    input wire llc_snp_ready,
+    input wire lnk_err_valid,
+    input wire [3:0] lnk_err_code,
+    input wire hom_err_valid,
+    input wire [3:0] hom_err_code,
+    input wire rqt_err_valid,
+    input wire [3:0] rqt_err_code,
+    input wire [3:0] err_set,
+    input wire [3:0] err_kept,
+    input wire [31:0] err_info,
+    input wire [31:0] err_info_q
 );
+
+  localparam [2:0] LV_DEPARTED = 3'd4;
 
   localparam [5:0] SHIFT_MIN = 6'd12;
   localparam [5:0] SHIFT_MAX = 6'd46;
@@ -39,11 +55,34 @@ module aeg_cfg_sva (
 
   wire any_start = cfg_swp_way_start || cfg_swp_depart_start || cfg_swp_flush_start;
 
-  // apb
-  a_no_wait :
-  assert property (@(posedge clk) disable iff (off) pready);
+  // apb, no completion in reset and no wait state after it
+  a_ready_reset :
+  assert property (@(posedge clk) disable iff (!armed) pready == rst_n);
   a_err_in_access :
-  assert property (@(posedge clk) disable iff (off) pslverr |-> psel && penable);
+  assert property (@(posedge clk) disable iff (!armed) pslverr |-> psel && penable && pready);
+
+  // error reports name an ERR_STATUS bit
+  a_lnk_err_code :
+  assert property (@(posedge clk) disable iff (off) lnk_err_valid |-> lnk_err_code < 4'd4);
+  a_hom_err_code :
+  assert property (@(posedge clk) disable iff (off) hom_err_valid |-> hom_err_code < 4'd4);
+  a_rqt_err_code :
+  assert property (@(posedge clk) disable iff (off) rqt_err_valid |-> rqt_err_code < 4'd4);
+
+  // a reported bit is set, and only a write clears one
+  a_err_set :
+  assert property (@(posedge clk) disable iff (off) err_set != 4'd0 |=>
+      (err_status_q & $past(err_set)) == $past(err_set));
+  a_err_only_reports :
+  assert property (@(posedge clk) disable iff (off) 1'b1 |=>
+      (err_status_q & ~$past(err_status_q) & ~$past(err_set)) == 4'd0);
+
+  // ERR_INFO holds the first error since ERR_STATUS was clear
+  a_info_first :
+  assert property (@(posedge clk) disable iff (off) err_set != 4'd0 && err_kept == 4'd0 |=>
+      err_info_q == $past(err_info));
+  a_info_kept :
+  assert property (@(posedge clk) disable iff (off) err_kept != 4'd0 |=> $stable(err_info_q));
 
   // interrupt and legal values
   a_irq :
@@ -63,6 +102,13 @@ module aeg_cfg_sva (
   // reads refused while leaving
   a_leave :
   assert property (@(posedge clk) disable iff (off) leave_q |-> !cfg_req_enable);
+
+  // departed only with nothing owed to or by the llc, and nothing sent to it afterwards
+  wire departed = leave_state_q == LV_DEPARTED;
+  a_departed_drained :
+  assert property (@(posedge clk) disable iff (off) $rose(departed) |-> $past(drain_done));
+  a_departed_no_snoop :
+  assert property (@(posedge clk) disable iff (off) departed |-> !(llc_snp_valid && llc_snp_ready));
 
   // one sweep start at a time, spaced apart
   a_one_start :
