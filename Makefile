@@ -15,7 +15,7 @@ SIM_SCRIPT := $(SIM_TEAM)
 endif
 TESTS ?= dv/tests/tests.txt
 
-.PHONY: all ci lint test elab mutants planted model latency clean synth
+.PHONY: all ci lint test elab mutants planted model latency throughput clean synth
 
 all: ci
 
@@ -50,6 +50,10 @@ elab:
 # local private miss latency, idle bridge
 latency:
 	dv/run_tests.sh $(SIM_SCRIPT) $(TESTS) top/latency
+
+# filter lookups per clock, one bridge facing three socket models
+throughput:
+	dv/run_tests.sh $(SIM_SCRIPT) $(TESTS) perf/throughput
 
 # protocol models, outside ci
 model:

@@ -1,0 +1,272 @@
+  // targets of the interface specification
+  localparam real LOOKUPS_TARGET = 0.85;
+  localparam real SNOOP_SHARE_TARGET = 0.15;
+  localparam int STOP_TARGET = 32;
+
+  int warmup_cycles = 20_000;
+  int measure_cycles = 20_000;
+  int warmup_reqs = 20_000;
+  int measure_reqs = 10_000;
+  int packet_offer_pct = 40;
+
+  task automatic read_settings();
+    void'($value$plusargs("warmup_cycles=%d", warmup_cycles));
+    void'($value$plusargs("measure_cycles=%d", measure_cycles));
+    void'($value$plusargs("warmup_reqs=%d", warmup_reqs));
+    void'($value$plusargs("measure_reqs=%d", measure_reqs));
+    void'($value$plusargs("offer_pct=%d", packet_offer_pct));
+  endtask
+
+  function automatic longint models_sent();
+    return g_model[0].u_sock.snoops_sent + g_model[1].u_sock.snoops_sent + g_model[2].u_sock.snoops_sent;
+  endfunction
+
+  // lookups per clock, one bridge and three socket models
+  task automatic test_throughput();
+    longint reads_before;
+    longint evictions_before;
+    longint snoops_before;
+    longint fill_cycle;
+    longint start;
+    longint reads;
+    longint evictions;
+    longint sent_snoops;
+    real rate;
+    read_settings();
+    lnk_lat_min = 80;
+    lnk_lat_max = 80;
+    setup(1);
+    workload = WL_UNIFORM;
+    capacity = 16_384;
+    offer_pct = 100;
+    own_pct = 30;
+    traffic_on[0] = 1;
+    snoop_offer_pct = 30;
+
+    // the llc fills up first, so every fill then brings an eviction
+    start = cycle;
+    while (full_at[0] < 0 && cycle - start < 400_000) @(posedge clk);
+    if (full_at[0] < 0) error("the llc model never filled up");
+    fill_cycle = cycle;
+    wait_cycles(warmup_cycles);
+
+    reads_before = accepted[0];
+    evictions_before = wb_dirty + evict_clean;
+    snoops_before = models_sent();
+    lookups_on = 1;
+    wait_cycles(measure_cycles);
+    lookups_on = 0;
+    reads = accepted[0] - reads_before;
+    evictions = wb_dirty + evict_clean - evictions_before;
+    sent_snoops = models_sent() - snoops_before;
+
+    traffic_on[0] = 0;
+    snoop_offer_pct = 0;
+    drain("throughput");
+    check_errors();
+
+    rate = real'(lookups_req - lookups_cancelled + lookups_snp) / real'(lookup_cycles);
+    figures = $sformatf("lookups_per_clock=%.3f local_ops=%0d cancelled=%0d snoop_ops=%0d window=%0d reads=%0d evictions=%0d snoops_offered=%0d snoops_sent=%0d llc_full_at=%0d ",
+                        rate, lookups_req, lookups_cancelled, lookups_snp, lookup_cycles, reads,
+                        evictions, snoop_offers, sent_snoops, fill_cycle);
+    require(lookup_cycles == measure_cycles, "measurement window");
+    require(evictions > 0 && lookups_snp > 0, "evictions and snoops in the window");
+    if (rate < LOOKUPS_TARGET) error($sformatf("%.3f lookups per clock, target at least %.2f", rate, LOOKUPS_TARGET));
+  endtask
+
+  // serializations and snoop messages of every home
+  longint ser_total = 0;
+  longint snoop_total = 0;
+
+  for (genvar s = 0; s < SOCKS; s++) begin : g_count
+    always @(posedge clk) begin
+      if (rst_n && s < sock_count && g_sock[s].u_bridge.u_hom.hom_ser_valid) begin
+        ser_total++;
+        snoop_total += $countones(g_sock[s].u_bridge.u_hom.hom_ser_sset);
+      end
+    end
+  end
+
+  function automatic longint least_accepted();
+    longint least;
+    least = accepted[0];
+    for (int s = 1; s < sock_count; s++) if (traffic_on[s] && accepted[s] < least) least = accepted[s];
+    return least;
+  endfunction
+
+  task automatic wait_requests(longint count, string what);
+    longint start;
+    start = cycle;
+    while (least_accepted() < count && cycle - start < 1_000_000) @(posedge clk);
+    if (least_accepted() < count) error($sformatf("%s: %0d requests per socket never reached", what, count));
+  endtask
+
+  function automatic logic [31:0] mode_value(bit filter_en, logic [7:0] way_mask, logic [3:0] members);
+    return {12'd0, members, way_mask, 7'd0, filter_en};
+  endfunction
+
+  task automatic packet_traffic(bit on);
+    workload = WL_PACKET;
+    capacity = 16_384;
+    offer_pct = packet_offer_pct;
+    own_pct = 30;
+    for (int s = 0; s < sock_count; s++) traffic_on[s] = on;
+  endtask
+
+  // one run of the packet workload: serializations and snoops after the warmup
+  task automatic packet_run(bit filter_en, output longint sers, output longint snoops);
+    longint ser_before;
+    longint snoop_before;
+    memory.delete();
+    golden.delete();
+    rng_seed(seed_value);
+    setup(0);
+    if (!filter_en) begin
+      for (int s = 0; s < sock_count; s++) begin
+        apb_write(s, REG_MODE_SHADOW, mode_value(0, 8'hff, 4'hf));
+        apb_write(s, REG_APPLY, 32'd1);
+        poll(s, REG_MODE_ACTIVE, 32'h1, 32'h0, 2000, "broadcast mode");
+      end
+    end
+    packet_traffic(1);
+    wait_requests(warmup_reqs, "warmup");
+    ser_before = ser_total;
+    snoop_before = snoop_total;
+    wait_requests(warmup_reqs + measure_reqs, "measurement");
+    sers = ser_total - ser_before;
+    snoops = snoop_total - snoop_before;
+    packet_traffic(0);
+    drain(filter_en ? "filtered run" : "broadcast run");
+    check_errors();
+  endtask
+
+  // snoop messages in filtered mode as a share of broadcast mode, per serialized read
+  task automatic test_snoop_ratio();
+    longint sers_filtered;
+    longint snoops_filtered;
+    longint sers_broadcast;
+    longint snoops_broadcast;
+    real share;
+    read_settings();
+    packet_run(1, sers_filtered, snoops_filtered);
+    packet_run(0, sers_broadcast, snoops_broadcast);
+    require(sers_filtered > 0 && sers_broadcast > 0 && snoops_broadcast > 0, "serializations");
+    if (snoops_broadcast != 3 * sers_broadcast)
+      error($sformatf("broadcast mode sent %0d snoops for %0d reads, expected three each", snoops_broadcast,
+                      sers_broadcast));
+    share = (real'(snoops_filtered) / real'(sers_filtered)) / (real'(snoops_broadcast) / real'(sers_broadcast));
+    figures = $sformatf("snoop_share=%.4f filtered_snoops=%0d filtered_reads=%0d broadcast_snoops=%0d broadcast_reads=%0d warmup_reqs=%0d measure_reqs=%0d ",
+                        share, snoops_filtered, sers_filtered, snoops_broadcast, sers_broadcast,
+                        warmup_reqs, measure_reqs);
+    if (share > SNOOP_SHARE_TARGET)
+      error($sformatf("filtered mode sent %.4f of the broadcast snoops, target at most %.2f", share,
+                      SNOOP_SHARE_TARGET));
+  endtask
+
+  // longest llc_req stop of every bridge from its APPLY write to its epoch flip
+  bit stop_window[SOCKS];
+  int stop_run[SOCKS];
+  int stop_max[SOCKS];
+  int outside_run[SOCKS];
+  int outside_max[SOCKS];
+  logic stop_epoch[SOCKS];
+  longint flip_at[SOCKS];
+
+  for (genvar s = 0; s < SOCKS; s++) begin : g_stop
+    always @(posedge clk) begin
+      bit stalled;
+      stalled = g_sock[s].llc_req_valid && !g_sock[s].llc_req_ready;
+      if (!rst_n || s >= sock_count) begin
+        stop_window[s] = 0;
+        outside_max[s] = 0;
+        outside_run[s] = 0;
+      end else if (stop_window[s]) begin
+        stop_run[s] = stalled ? stop_run[s] + 1 : 0;
+        if (stop_run[s] > stop_max[s]) stop_max[s] = stop_run[s];
+        if (g_sock[s].u_bridge.cfg_epoch != stop_epoch[s]) begin
+          stop_window[s] = 0;
+          flip_at[s] = cycle;
+        end
+      end else begin
+        outside_run[s] = stalled ? outside_run[s] + 1 : 0;
+        if (outside_run[s] > outside_max[s]) outside_max[s] = outside_run[s];
+        stop_epoch[s] = g_sock[s].u_bridge.cfg_epoch;
+        if (psel[s] && penable[s] && pwrite[s] && paddr[s] == REG_APPLY && pready[s] && pwdata[s][0]) begin
+          stop_window[s] = 1;
+          stop_run[s] = stalled ? 1 : 0;
+          stop_max[s] = stop_run[s];
+          flip_at[s] = -1;
+        end
+      end
+    end
+  end
+
+  task automatic apply_measured(int s, logic [31:0] shadow, output int stop);
+    logic [31:0] active;
+    longint start;
+    apb_write(s, REG_MODE_SHADOW, shadow);
+    apb_write(s, REG_APPLY, 32'd1);
+    start = cycle;
+    while (stop_window[s] && cycle - start < 200_000) @(posedge clk);
+    if (stop_window[s] || flip_at[s] < 0) begin
+      error($sformatf("s%0d epoch never flipped after APPLY of %h", s, shadow));
+      stop = -1;
+      return;
+    end
+    stop = stop_max[s];
+    apb_read(s, REG_MODE_ACTIVE, active);
+    if (active[19:0] != shadow[19:0]) error($sformatf("s%0d MODE_ACTIVE %h after APPLY of %h", s, active, shadow));
+  endtask
+
+  // one mode change on a group of bridges at once, and the longest stop among them
+  task automatic change_all(logic [3:0] group, logic [31:0] shadow, output int worst);
+    int stop[SOCKS];
+    for (int s = 0; s < SOCKS; s++) stop[s] = 0;
+    fork
+      if (group[0]) apply_measured(0, shadow, stop[0]);
+      if (group[1]) apply_measured(1, shadow, stop[1]);
+      if (group[2]) apply_measured(2, shadow, stop[2]);
+      if (group[3]) apply_measured(3, shadow, stop[3]);
+    join
+    worst = 0;
+    for (int s = 0; s < SOCKS; s++) if (group[s] && stop[s] > worst) worst = stop[s];
+    for (int s = 0; s < SOCKS; s++) if (group[s] && stop[s] < 0) worst = -1;
+    // sweeps run in the background and are waited for before the next change
+    for (int s = 0; s < SOCKS; s++) if (group[s]) poll(s, REG_STATUS, 32'h8, 32'h0, 400_000, "sweep");
+    wait_cycles(2000);
+  endtask
+
+  task automatic test_mode_stop();
+    string names[5] = '{"filter_off", "filter_on", "ways_down", "ways_up", "members"};
+    int worst[5];
+    int outside;
+    read_settings();
+    setup(0);
+    packet_traffic(1);
+    wait_requests(warmup_reqs, "warmup");
+
+    change_all(4'hf, mode_value(0, 8'hff, 4'hf), worst[0]);
+    change_all(4'hf, mode_value(1, 8'hff, 4'hf), worst[1]);
+    change_all(4'hf, mode_value(1, 8'h0f, 4'hf), worst[2]);
+    change_all(4'hf, mode_value(1, 8'hff, 4'hf), worst[3]);
+
+    // socket 3 stops its cores and leaves, then the others drop it from their members
+    traffic_on[3] = 0;
+    while (g_sock[3].u_llc.reads_outstanding != 0 || g_sock[3].llc_req_valid) @(posedge clk);
+    apb_write(3, REG_LEAVE, 32'd1);
+    poll(3, REG_STATUS, 32'h10, 32'h10, 400_000, "departed");
+    change_all(4'h7, mode_value(1, 8'hff, 4'h7), worst[4]);
+
+    outside = 0;
+    for (int s = 0; s < 3; s++) if (outside_max[s] > outside) outside = outside_max[s];
+    packet_traffic(0);
+    drain("mode changes");
+    check_errors();
+
+    figures = "";
+    for (int i = 0; i < 5; i++) figures = {figures, $sformatf("stop_%s=%0d ", names[i], worst[i])};
+    figures = {figures, $sformatf("stop_outside_applies=%0d ", outside)};
+    for (int i = 0; i < 5; i++)
+      if (worst[i] > STOP_TARGET)
+        error($sformatf("%s stopped llc_req for %0d cycles, target at most %0d", names[i], worst[i], STOP_TARGET));
+  endtask
