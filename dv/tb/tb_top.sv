@@ -1507,6 +1507,7 @@ module tb_top;
   endtask
 
   `include "tb_tests_modes.svh"
+  `include "tb_tests_perf.svh"
 
   // end of test
   int latency = -1;
@@ -1611,6 +1612,7 @@ module tb_top;
       "link_errors": test_link_errors();
       "way_mask_reduce": test_way_mask_reduce();
       "filter_toggle": test_filter_toggle();
+      "pin_progress": test_pin_progress();
       default: error($sformatf("unknown test %s", test_name));
     endcase
 

@@ -1,0 +1,82 @@
+  // progress of a read and of a way sweep while hits keep the only active way pinned
+
+  localparam int PIN_BOUND = 20_000;
+
+  int pin_read_cycles = -1;
+  int pin_sweep_cycles = -1;
+
+  task automatic pin_traffic(region_t region, bit on);
+    pool_all.delete();
+    pool_conflict.delete();
+    for (int s = 0; s < SOCKS; s++) pool_own[s].delete();
+    for (int s = 0; s < sock_count; s++) begin
+      for (int j = 0; j < 16; j++) pool_own[s].push_back(line_at(region, 4 * j));
+      random_left[s] = on ? 1_000_000 : 0;
+      random_on[s] = on;
+    end
+  endtask
+
+  task automatic pin_apply(int s, logic [7:0] way_mask, output longint flip_at);
+    logic [31:0] active;
+    logic [31:0] earlier;
+    longint start;
+    apb_read(s, ADDR_MODE_ACTIVE, earlier);
+    apb_write(s, ADDR_MODE_SHADOW, mode_value(1, way_mask, members_now()));
+    apb_write(s, ADDR_APPLY, 32'd1);
+    start = cycle;
+    flip_at = -1;
+    do begin
+      apb_read(s, ADDR_MODE_ACTIVE, active);
+      if (active[31] != earlier[31]) flip_at = cycle;
+    end while (flip_at < 0 && cycle - start < PIN_BOUND);
+    if (flip_at < 0) error($sformatf("s%0d way mask %h never applied", s, way_mask));
+  endtask
+
+  task automatic test_pin_progress();
+    region_t counters;
+    line_t other;
+    longint flip_at;
+    longint start;
+    logic [31:0] status;
+    setup_system(3);
+    counters = region_at(1, 900);
+    other = line_at(counters + 36'(1 << 10), 7);
+
+    // one active way at socket 0, swept empty before the traffic starts
+    pin_apply(0, 8'h01, flip_at);
+    start = cycle;
+    do apb_read(0, REG_STATUS, status); while (status[STATUS_SWEEP_BUSY] && cycle - start < 400_000);
+    if (status[STATUS_SWEEP_BUSY]) error("sweep to way mask 01 never finished on an idle system");
+
+    // every socket keeps writing lines of the counter region, so socket 0 keeps missing on it
+    llc_capacity = 6;
+    rd_own_pct = 100;
+    store_pct = 60;
+    req_pct = 100;
+    rsp_ready_pct = 90;
+    snp_ready_pct = 90;
+    pin_traffic(counters, 1);
+    wait_cycles(3000);
+
+    // a read of another region of the same set needs the pinned way
+    start = cycle;
+    cmd_q[0].push_back('{CMD_RD_SHARED, other});
+    while (state_of(0, other) == ST_I && cycle - start < PIN_BOUND) @(posedge sock_clk[0]);
+    if (state_of(0, other) != ST_I) pin_read_cycles = int'(cycle - start);
+    else error($sformatf("read of line=%h in the pinned set not filled within %0d cycles", other, PIN_BOUND));
+
+    // a sweep to another single way must evict the counter region
+    pin_apply(0, 8'h02, flip_at);
+    start = cycle;
+    do apb_read(0, REG_STATUS, status); while (status[STATUS_SWEEP_BUSY] && cycle - start < PIN_BOUND);
+    if (!status[STATUS_SWEEP_BUSY]) pin_sweep_cycles = int'(cycle - start);
+    else error($sformatf("way sweep past the pinned entry not finished within %0d cycles", PIN_BOUND));
+
+    pin_traffic(counters, 0);
+    drain("pinned set");
+    check_inclusion("pinned set");
+    check_swmr_all();
+    flush_all();
+    check_memory(0);
+    test_counts = $sformatf("read_cycles=%0d sweep_cycles=%0d ", pin_read_cycles, pin_sweep_cycles);
+  endtask
