@@ -15,7 +15,7 @@ SIM_SCRIPT := $(SIM_TEAM)
 endif
 TESTS ?= dv/tests/tests.txt
 
-.PHONY: all ci lint test elab mutants planted model latency throughput clean synth
+.PHONY: all ci lint test elab mutants planted model latency throughput snoop_ratio clean synth
 
 all: ci
 
@@ -54,6 +54,10 @@ latency:
 # filter lookups per clock, one bridge facing three socket models
 throughput:
 	dv/run_tests.sh $(SIM_SCRIPT) $(TESTS) perf/throughput
+
+# filtered snoops as a share of broadcast snoops, packet workload on four bridges
+snoop_ratio:
+	TEST_TIMEOUT=$${TEST_TIMEOUT:-1800} dv/run_tests.sh $(SIM_SCRIPT) $(TESTS) perf/snoop_ratio
 
 # protocol models, outside ci
 model:

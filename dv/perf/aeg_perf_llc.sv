@@ -105,7 +105,7 @@ module aeg_perf_llc #(
     in_victim[addr] = 1;
   endfunction
 
-  // oldest due snoop of every line, skipping a line whose eviction is presented
+  // oldest due snoop of every line, skipping a line whose WbDirty is presented
   function automatic int pick_snoop(bit wb_blocked, line_t wb_line);
     bit seen[line_t];
     foreach (snoops[i]) begin
@@ -225,8 +225,8 @@ module aeg_perf_llc #(
       llc_rsp_ready <= 1'b1;
       llc_snp_ready <= 1'b1;
 
-      // snoop answers, held behind a presented eviction of their line
-      wb_blocked = llc_wb_valid && !llc_wb_ready;
+      // snoop answers, held behind a presented WbDirty of their line
+      wb_blocked = llc_wb_valid && !llc_wb_ready && llc_wb_opc;
       if (!llc_snp_rsp_valid || llc_snp_rsp_ready) begin
         pick = pick_snoop(wb_blocked, llc_wb_addr);
         if (pick >= 0) answer_snoop(pick);

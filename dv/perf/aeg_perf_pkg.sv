@@ -38,6 +38,7 @@ package aeg_perf_pkg;
   longint accepted[MAX_SOCKS];
   longint hits[MAX_SOCKS];
   longint full_at[MAX_SOCKS];
+  longint ring_reads[MAX_SOCKS];
 
   function automatic void reset_counts();
     for (int s = 0; s < MAX_SOCKS; s++) begin
@@ -45,6 +46,7 @@ package aeg_perf_pkg;
       accepted[s] = 0;
       hits[s] = 0;
       full_at[s] = -1;
+      ring_reads[s] = 0;
       for (int c = 0; c < CORES; c++) ring_pos[s][c] = (c * 977) % RING_LINES;
     end
   endfunction
@@ -83,6 +85,7 @@ package aeg_perf_pkg;
           c = int'(rnd() % CORES);
           pos = ring_pos[s][c];
           ring_pos[s][c] = (pos + 1) % RING_LINES;
+          ring_reads[s]++;
           own = chance(own_pct);
           return ring_line(s, c, pos);
         end

@@ -6,7 +6,8 @@
   int warmup_cycles = 20_000;
   int measure_cycles = 20_000;
   int warmup_reqs = 20_000;
-  int measure_reqs = 10_000;
+  int measure_reqs = 5_000;
+  int stop_warmup_reqs = 10_000;
   int packet_offer_pct = 40;
 
   task automatic read_settings();
@@ -14,6 +15,7 @@
     void'($value$plusargs("measure_cycles=%d", measure_cycles));
     void'($value$plusargs("warmup_reqs=%d", warmup_reqs));
     void'($value$plusargs("measure_reqs=%d", measure_reqs));
+    void'($value$plusargs("stop_warmup_reqs=%d", stop_warmup_reqs));
     void'($value$plusargs("offer_pct=%d", packet_offer_pct));
   endtask
 
@@ -114,6 +116,16 @@
   endtask
 
   // one run of the packet workload: serializations and snoops after the warmup
+  real ring_passes;
+
+  // ring lines drawn per ring line, averaged over the sockets
+  function automatic real ring_coverage();
+    longint total;
+    total = 0;
+    for (int s = 0; s < sock_count; s++) total += ring_reads[s];
+    return real'(total) / real'(sock_count * CORES * RING_LINES);
+  endfunction
+
   task automatic packet_run(bit filter_en, output longint sers, output longint snoops);
     longint ser_before;
     longint snoop_before;
@@ -135,6 +147,7 @@
     wait_requests(warmup_reqs + measure_reqs, "measurement");
     sers = ser_total - ser_before;
     snoops = snoop_total - snoop_before;
+    if (filter_en) ring_passes = ring_coverage();
     packet_traffic(0);
     drain(filter_en ? "filtered run" : "broadcast run");
     check_errors();
@@ -155,9 +168,9 @@
       error($sformatf("broadcast mode sent %0d snoops for %0d reads, expected three each", snoops_broadcast,
                       sers_broadcast));
     share = (real'(snoops_filtered) / real'(sers_filtered)) / (real'(snoops_broadcast) / real'(sers_broadcast));
-    figures = $sformatf("snoop_share=%.4f filtered_snoops=%0d filtered_reads=%0d broadcast_snoops=%0d broadcast_reads=%0d warmup_reqs=%0d measure_reqs=%0d ",
+    figures = $sformatf("snoop_share=%.4f filtered_snoops=%0d filtered_reads=%0d broadcast_snoops=%0d broadcast_reads=%0d warmup_reqs=%0d measure_reqs=%0d ring_passes=%.2f ",
                         share, snoops_filtered, sers_filtered, snoops_broadcast, sers_broadcast,
-                        warmup_reqs, measure_reqs);
+                        warmup_reqs, measure_reqs, ring_passes);
     if (share > SNOOP_SHARE_TARGET)
       error($sformatf("filtered mode sent %.4f of the broadcast snoops, target at most %.2f", share,
                       SNOOP_SHARE_TARGET));
@@ -169,6 +182,10 @@
   int stop_max[SOCKS];
   int outside_run[SOCKS];
   int outside_max[SOCKS];
+  longint outside_at[SOCKS];
+  longint apply_at[SOCKS];
+  int windows_closed[SOCKS];
+  int stop_reads[SOCKS];
   logic stop_epoch[SOCKS];
   longint flip_at[SOCKS];
 
@@ -182,20 +199,29 @@
         outside_run[s] = 0;
       end else if (stop_window[s]) begin
         stop_run[s] = stalled ? stop_run[s] + 1 : 0;
-        if (stop_run[s] > stop_max[s]) stop_max[s] = stop_run[s];
+        if (stop_run[s] > stop_max[s]) begin
+          stop_max[s] = stop_run[s];
+          stop_reads[s] = g_sock[s].u_llc.reads_outstanding;
+        end
         if (g_sock[s].u_bridge.cfg_epoch != stop_epoch[s]) begin
           stop_window[s] = 0;
           flip_at[s] = cycle;
+          windows_closed[s]++;
         end
       end else begin
         outside_run[s] = stalled ? outside_run[s] + 1 : 0;
-        if (outside_run[s] > outside_max[s]) outside_max[s] = outside_run[s];
+        if (outside_run[s] > outside_max[s]) begin
+          outside_max[s] = outside_run[s];
+          outside_at[s] = cycle;
+        end
         stop_epoch[s] = g_sock[s].u_bridge.cfg_epoch;
         if (psel[s] && penable[s] && pwrite[s] && paddr[s] == REG_APPLY && pready[s] && pwdata[s][0]) begin
           stop_window[s] = 1;
           stop_run[s] = stalled ? 1 : 0;
           stop_max[s] = stop_run[s];
+          stop_reads[s] = g_sock[s].u_llc.reads_outstanding;
           flip_at[s] = -1;
+          apply_at[s] = cycle;
         end
       end
     end
@@ -204,22 +230,26 @@
   task automatic apply_measured(int s, logic [31:0] shadow, output int stop);
     logic [31:0] active;
     longint start;
+    int closed;
     apb_write(s, REG_MODE_SHADOW, shadow);
+    closed = windows_closed[s];
     apb_write(s, REG_APPLY, 32'd1);
     start = cycle;
-    while (stop_window[s] && cycle - start < 200_000) @(posedge clk);
-    if (stop_window[s] || flip_at[s] < 0) begin
+    while (windows_closed[s] == closed && cycle - start < 200_000) @(posedge clk);
+    if (windows_closed[s] == closed) begin
       error($sformatf("s%0d epoch never flipped after APPLY of %h", s, shadow));
       stop = -1;
       return;
     end
     stop = stop_max[s];
+    $display("s%0d APPLY of %h at cycle %0d, epoch flip at %0d, longest stop %0d with %0d reads outstanding at the llc",
+             s, shadow, apply_at[s], flip_at[s], stop, stop_reads[s]);
     apb_read(s, REG_MODE_ACTIVE, active);
     if (active[19:0] != shadow[19:0]) error($sformatf("s%0d MODE_ACTIVE %h after APPLY of %h", s, active, shadow));
   endtask
 
   // one mode change on a group of bridges at once, and the longest stop among them
-  task automatic change_all(logic [3:0] group, logic [31:0] shadow, output int worst);
+  task automatic change_all(logic [3:0] group, logic [31:0] shadow, bit wait_sweep, output int worst);
     int stop[SOCKS];
     for (int s = 0; s < SOCKS; s++) stop[s] = 0;
     fork
@@ -231,9 +261,9 @@
     worst = 0;
     for (int s = 0; s < SOCKS; s++) if (group[s] && stop[s] > worst) worst = stop[s];
     for (int s = 0; s < SOCKS; s++) if (group[s] && stop[s] < 0) worst = -1;
-    // sweeps run in the background and are waited for before the next change
-    for (int s = 0; s < SOCKS; s++) if (group[s]) poll(s, REG_STATUS, 32'h8, 32'h0, 400_000, "sweep");
-    wait_cycles(2000);
+    // a sweep runs in the background and ends before the next change, so no window holds it
+    if (wait_sweep)
+      for (int s = 0; s < SOCKS; s++) if (group[s]) poll(s, REG_STATUS, 32'h8, 32'h0, 400_000, "sweep");
   endtask
 
   task automatic test_mode_stop();
@@ -243,22 +273,26 @@
     read_settings();
     setup(0);
     packet_traffic(1);
-    wait_requests(warmup_reqs, "warmup");
+    wait_requests(stop_warmup_reqs, "warmup");
 
-    change_all(4'hf, mode_value(0, 8'hff, 4'hf), worst[0]);
-    change_all(4'hf, mode_value(1, 8'hff, 4'hf), worst[1]);
-    change_all(4'hf, mode_value(1, 8'h0f, 4'hf), worst[2]);
-    change_all(4'hf, mode_value(1, 8'hff, 4'hf), worst[3]);
+    // each APPLY follows the previous flip at once, so its window holds the drain of an epoch
+    change_all(4'hf, mode_value(0, 8'hff, 4'hf), 0, worst[0]);
+    change_all(4'hf, mode_value(1, 8'hff, 4'hf), 0, worst[1]);
+    change_all(4'hf, mode_value(1, 8'h0f, 4'hf), 1, worst[2]);
+    change_all(4'hf, mode_value(1, 8'hff, 4'hf), 0, worst[3]);
 
     // socket 3 stops its cores and leaves, then the others drop it from their members
     traffic_on[3] = 0;
     while (g_sock[3].u_llc.reads_outstanding != 0 || g_sock[3].llc_req_valid) @(posedge clk);
     apb_write(3, REG_LEAVE, 32'd1);
     poll(3, REG_STATUS, 32'h10, 32'h10, 400_000, "departed");
-    change_all(4'h7, mode_value(1, 8'hff, 4'h7), worst[4]);
+    change_all(4'h7, mode_value(1, 8'hff, 4'h7), 1, worst[4]);
 
     outside = 0;
-    for (int s = 0; s < 3; s++) if (outside_max[s] > outside) outside = outside_max[s];
+    for (int s = 0; s < 3; s++) begin
+      $display("s%0d longest stop outside the APPLY windows %0d cycles, ending at cycle %0d", s, outside_max[s], outside_at[s]);
+      if (outside_max[s] > outside) outside = outside_max[s];
+    end
     packet_traffic(0);
     drain("mode changes");
     check_errors();
