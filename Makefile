@@ -15,7 +15,7 @@ SIM_SCRIPT := $(SIM_TEAM)
 endif
 TESTS ?= dv/tests/tests.txt
 
-.PHONY: all ci lint test elab mutants planted model latency throughput snoop_ratio clean synth
+.PHONY: all ci lint test elab mutants planted model latency throughput snoop_ratio mode_stop clean synth
 
 all: ci
 
@@ -58,6 +58,10 @@ throughput:
 # filtered snoops as a share of broadcast snoops, packet workload on four bridges
 snoop_ratio:
 	TEST_TIMEOUT=$${TEST_TIMEOUT:-1800} dv/run_tests.sh $(SIM_SCRIPT) $(TESTS) perf/snoop_ratio
+
+# longest llc_req stop at each mode change, packet workload
+mode_stop:
+	dv/run_tests.sh $(SIM_SCRIPT) $(TESTS) perf/mode_stop
 
 # protocol models, outside ci
 model:
