@@ -499,6 +499,206 @@ flit and its data flits.
        at least one back-to-back APPLY must show ``APPLY_PENDING`` while the
        previous epoch drains.
 
+Target measurements
+-------------------
+
+The throughput, snoop-ratio and mode-change targets of the interface
+specification are measured by a bench of their own (``tb_perf``), and each is a
+test that prints its figure and fails when the target is missed. The bench
+holds four bridges with their memory models and link models, as ``tb_top``
+does, and three socket models. A test either connects bridge 0 to the three
+socket models and holds the other bridges in reset with their clocks stopped,
+or runs the four bridges against each other. The reference model, the bound
+monitors and the port checker are the same as in ``tb_top``, so every fill is
+checked against the golden value and every serialization against the snoop-set
+rule. Every run ends with a drain, and ``ERR_STATUS`` of every running bridge
+must then read zero.
+
+.. list-table:: Files
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``dv/perf/aeg_perf_pkg.sv``
+     - Workload settings, address streams, per-socket counts
+   * - ``dv/perf/aeg_perf_llc.sv``
+     - LLC model for large capacities
+   * - ``dv/perf/aeg_perf_sock.sv``
+     - Socket model, the far end of one link of bridge 0
+   * - ``dv/perf/tb_perf.sv``
+     - Top level, APB tasks, lookup and snoop counters
+   * - ``dv/perf/tb_perf_tests.svh``
+     - The three measurements
+   * - ``dv/perf/perf.f``
+     - File list in compile order
+
+Models
+~~~~~~
+
+The LLC model keeps every line it holds in a table with a random pick in
+constant time, so it can hold 16,384 lines. It presents a new read whenever its
+request channel is free and the workload offers one. A drawn line that the LLC
+holds, reads or evicts counts as a hit and another line is drawn, up to eight
+times in a cycle. A fill of a RdOwn is written at once, so the share of dirty
+evictions follows the share of RdOwn. Once the model holds more lines than its
+capacity, every fill makes a random resident line a victim, which is presented
+on ``llc_wb`` in order. Snoops are answered after 1 to 4 cycles, in order for
+one line, and held behind a presented WbDirty of their line. ``llc_rsp_ready``
+and ``llc_snp_ready`` are always high. The rules of the LLC port are kept as in
+the ``tb_top`` LLC model.
+
+A socket model is the home of the regions that map to its socket and speaks
+the flit format of the interface specification. It sends an initialization
+flit granting 16 read, 8 writeback and 16 snoop credits, sends no header flit
+before the bridge's initialization flit has arrived, and returns a credit when
+a message leaves its queue for one of its 64 trackers. It serializes requests
+per line in arrival order. A read is reported to the reference model as a
+serialization with its snoop set and answered at once with CompData, then
+waits for CompAck. A WbReq is answered with WbGo, then waits for WbData. The
+line comes from the model's own line values, which WbData and SnpData update,
+so a lost writeback shows up as a wrong fill. The model sends snoops only when
+it holds a snoop credit, to lines that none of its trackers owns. The
+region-present bits it returns name the sockets that one of its snoops has
+given a line of the region, and a RdShared is granted S when any snooped
+socket has the region present, else E. A snoop from the bridge's home is
+answered I with the region-present bit.
+
+Throughput
+~~~~~~~~~~
+
+``throughput`` runs bridge 0 as socket 0 of four, with the socket models on
+its three links. Each link delays every flit by exactly 80 cycles and never
+stalls, so a request to a remote home is answered in a 160-cycle round trip.
+``HOME.SHIFT`` is 14 and ``HOME.MAP`` names socket i in entry i. The LLC model
+holds 16,384 lines and offers a read in every cycle, 70% RdShared and 30%
+RdOwn, to a uniform line of a uniform region among 4,096 consecutive regions,
+half the filter. Snoops are offered in 30% of cycles. Each offer goes to one
+socket model chosen at random, which snoops a uniform line of a uniform region
+of the 4,096 homed at it, 70% SnpShared and 30% SnpInv, on behalf of one of
+the three remote sockets chosen at random. A model keeps at most eight offers
+waiting and drops further ones. The memory model answers in 10 to 60 cycles.
+
+The LLC fills up before the warmup starts, because the budget counts an
+eviction for every fill, and an LLC that is not yet full evicts nothing. At
+the measured read rate it is full after about 49,000 cycles. The warmup then
+runs 20,000 cycles, and the lookups are counted over the next 20,000 cycles.
+A lookup is a transfer on the ``rqt_req_op`` or ``snp_op`` channel into
+``aeg_rfa``, less the ``rqt_req_op`` ops killed by ``rqt_cancel_p1`` in the
+next cycle. Replays, re-entries, merges and sweeps are not lookups. The event
+counters are not built, so they are not read. The test fails below 0.85
+lookups per clock, and when the window holds no eviction or no snoop.
+
+Snoop ratio
+~~~~~~~~~~~
+
+``snoop_ratio`` runs the packet workload on four bridges, twice on the same
+seed. The first run keeps the filter enabled. The second applies
+``FILTER_EN`` 0 on every bridge through ``MODE_SHADOW`` and ``APPLY`` before
+the traffic starts. Between the runs the system is reset and the memory
+contents are cleared.
+
+Each socket has 8 cores. Core c of socket s streams through its own ring of
+4,096 lines (256 KB, 64 regions) in the 16 KB granules homed at socket s
+(``HOME.SHIFT`` 14). Every request of a socket is drawn for one of its cores
+at random, and the core moves on to its next ring line. Ring reads are 70%
+RdShared and 30% RdOwn. 10% of the requests go instead to the shared data, half
+of them to a flow table of 1 MB (256 regions, 80% RdShared and 20% RdOwn) and
+half to counters of 64 KB (16 regions, RdOwn), both interleaved over the four
+sockets in 16 KB granules, at a uniform line. Each LLC model holds 16,384 lines
+and offers a request in 40% of cycles. The links delay every flit by 5 to 40
+cycles and never stall.
+
+The warmup lasts until every socket has had 20,000 requests accepted on
+``llc_req``, and the measurement until every socket has had 5,000 more. The
+snoop messages of the window are counted at every home as the sockets named in
+``hom_ser_sset`` at each serialization, one message for each, including the
+home's own socket. The figure is the snoop messages per serialized read in
+filtered mode divided by the same in broadcast mode. In broadcast mode every
+read must name the three other sockets, which the test checks. The test fails
+above 0.15. The two runs take about 240,000 cycles and 5 minutes of simulator
+time, so ``make snoop_ratio`` allows 30 minutes instead of the usual 10.
+
+A ring of 256 KB per core is not passed through once in 20,000 requests, so
+the window still reads ring regions for the first time. A new region is
+Unknown until the merge of its first read, and every read of it before that
+merge snoops all three other sockets. The figure ``ring_passes`` gives how far
+the rings were read by the end of the window.
+
+Mode changes
+~~~~~~~~~~~~
+
+``mode_stop`` runs the packet workload on four bridges and, after 10,000
+requests per socket (half the snoop-ratio warmup, to keep the run short),
+applies five mode changes in turn on every bridge at
+once: ``FILTER_EN`` 0, ``FILTER_EN`` 1, ``WAY_MASK`` 0x0F, ``WAY_MASK`` 0xFF
+and a member-mask change. For the last, socket 3 stops its traffic, waits for
+its reads, writes ``LEAVE`` and waits for ``STATUS.DEPARTED``, and then
+sockets 0 to 2 apply ``MEMBERS`` 0x7. A window runs from the APB transfer that
+writes 1 to ``APPLY`` to the cycle in which ``cfg_epoch`` of that bridge
+changes (the epoch that ``aeg_cfg`` gives the units and filter ops sample),
+and the figure is the longest run of cycles in a window with
+``llc_req_valid`` high and ``llc_req_ready`` low, over the bridges that keep
+running. Every APPLY is written as soon as the previous change has flipped on
+every bridge, so a window also holds the drain of the previous epoch. After the
+way-mask reduction and the member-mask change the test waits for
+``STATUS.SWEEP_BUSY`` to clear, so the sweeps fall outside the windows. The
+test fails above 32 cycles. The longest stop outside every window is printed
+as well, with the cycle at which it ended.
+
+Progress in a pinned set
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``pin_progress`` runs in ``tb_top`` with three sockets. Socket 0 applies a way
+mask of one way (0x01) and its sweep finishes on the idle system. Every socket
+then writes 16 lines of one counter region R1 with RdOwn and stores, from an
+LLC of 6 lines, so socket 0 keeps missing on R1 and a tracker of R1 is always
+outstanding. Socket 0 then reads a line of a region R2 of the same set, which
+must complete within 20,000 cycles, and then applies the way mask 0x02, whose
+way sweep must evict R1 and must finish within 20,000 cycles of the APPLY. The
+specification bounds neither, so the bound is a generous one. The traffic then
+stops, and inclusion, single writer and the final memory are checked.
+
+Results
+~~~~~~~
+
+.. list-table:: Measured targets, seed 1
+   :header-rows: 1
+
+   * - Target
+     - Specification
+     - Measured
+     - Make target
+   * - Lookups per clock
+     - at least 0.85
+     - 0.947 (0.333 reads, 0.328 evictions and 0.287 snoops per clock)
+     - ``make throughput``
+   * - Filtered snoops as a share of broadcast snoops
+     - at most 0.15
+     - 0.161, missed (0.482 snoop messages per read filtered, 3.0 broadcast)
+     - ``make snoop_ratio``
+   * - Longest ``llc_req`` stop at a mode change
+     - at most 32 cycles
+     - 117 cycles, missed (FILTER_EN 0: 0, FILTER_EN 1: 69, WAY_MASK 0x0F:
+       117, WAY_MASK 0xFF: 0, MEMBERS: 0)
+     - ``make mode_stop``
+   * - Progress in a pinned set
+     - within 20,000 cycles (bound of the test)
+     - missed, neither the read nor the sweep finishes while R1 stays pinned
+     - ``make test FILTER=top/pin_progress``
+
+The long stops of the mode-change test fall in the windows of the two changes
+that followed the filter disable. The broadcast epoch ran during the first
+window and drained during the second, and during each stop 82 or 83 reads
+were accepted and not yet filled at the LLC model, so the read trackers were
+all in use. The windows that followed a drained epoch took 2 cycles and
+stopped nothing. No stop outside the windows was longer than 35 cycles, and
+that one ended 80 cycles after the filter was enabled again. The snoop-ratio run read 0.70 of the
+rings by the end of its window. A missed target stays in the test list as a
+known failure with its figure.
+
+The bench has been run in the team simulator only. Its Verilator build has
+not been tried.
+
 Cover points
 ------------
 
