@@ -692,7 +692,10 @@ window and drained during the second, and during each stop 82 or 83 reads
 were accepted and not yet filled at the LLC model, so the read trackers were
 all in use. The windows that followed a drained epoch took 2 cycles and
 stopped nothing. No stop outside the windows was longer than 35 cycles, and
-that one ended 80 cycles after the filter was enabled again. The snoop-ratio run read 0.70 of the
+that one ended 80 cycles after the filter was enabled again. The same test
+with requests offered in 25% of cycles instead of 40%
+(``make run BENCH=perf T=mode_stop S=1`` with ``+offer_pct=25``) stopped
+``llc_req`` in no cycle at all, inside the windows or outside them. The snoop-ratio run read 0.70 of the
 rings by the end of its window. A missed target stays in the test list as a
 known failure with its figure.
 

@@ -87,9 +87,9 @@ tools, and which step each one runs, are listed in `tools/README.rst`.
 | Target | Specification | Measured | Make target |
 |---|---|---|---|
 | Local Private miss, `llc_req` handshake to `mem_req` valid | at most 6 cycles | 6 cycles | `make latency` |
-| Lookups per clock, 70% requests and 30% snoops, four sockets | at least 0.85 | not measured yet | none yet |
-| Filtered snoops as a share of broadcast snoops, packet workload | at most 15% | not measured yet | none yet |
-| Longest acceptance stop at a mode change | at most 32 cycles | not measured yet | none yet |
+| Lookups per clock, 70% requests and 30% snoops, four sockets | at least 0.85 | 0.947 | `make throughput` |
+| Filtered snoops as a share of broadcast snoops, packet workload | at most 15% | missed, 16.1% | `make snoop_ratio` |
+| Longest acceptance stop at a mode change | at most 32 cycles | missed, 117 cycles | `make mode_stop` |
 | Clock, ASAP7 slow corner | 600 MHz (1,667 ps) | missed, worst setup slack -230.9 ps after synthesis (493,664 cells); the synthesis tool's layout estimate meets it with 10 ps to spare | `make synth` |
 
 ## Known issues
@@ -106,8 +106,16 @@ tools, and which step each one runs, are listed in `tools/README.rst`.
 - The protocol models do not finish within the five-minute limit, so
   `make model` fails and proves nothing yet. Two counterexamples are
   confirmed (`doc/protocol_model.rst`).
-- The throughput, snoop-ratio and mode-change targets have no measurement
-  yet.
+- The snoop-ratio target is missed: filtered mode sends 16.1% of the
+  broadcast snoops. The 256 KB rings are still being read for the first time
+  after the 20,000-request warmup, and every read of a new region before the
+  merge of its first read snoops all three other sockets.
+- The mode-change target is missed: a filter enable and the way-mask
+  reduction that follows it stop `llc_req` for up to 117 cycles, while every
+  read tracker is busy with the load of the broadcast epoch. With requests
+  offered in 25% of cycles instead of 40%, no change stops it.
+- The measurement bench (`dv/perf`) has been run only in the team simulator,
+  and `make snoop_ratio` takes about 5 minutes of simulator time.
 - The event counters are not built, so the counter region answers with
   PSLVERR. The test `top/regs` fails on this and is kept in the list as a
   known failure.
@@ -120,7 +128,7 @@ tools, and which step each one runs, are listed in `tools/README.rst`.
   5 to 13 minutes and ran. `make test` uses the team simulator.
 - A stream of new hits can keep every active way of a set pinned and starve a
   parked read or a way sweep (review case SR-4). The rule that would prevent
-  it is not built.
+  it is not built, and the test `top/pin_progress` fails on it.
 - A response for a tracker that is not waiting for it is dropped by the home
   and the requester without setting `ERR_STATUS.UNEXPECTED`, because neither
   unit reports errors yet.
