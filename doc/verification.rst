@@ -699,8 +699,10 @@ with requests offered in 25% of cycles instead of 40%
 rings by the end of its window. A missed target stays in the test list as a
 known failure with its figure.
 
-The bench has been run in the team simulator only. Its Verilator build has
-not been tried.
+Seed 2 gives 0.958 lookups per clock (``make run BENCH=perf T=throughput
+S=2``). The bench has been run in the team simulator only. Verilator 5.052
+accepts it, and ``tb_top`` with the pinned-set test, with ``--lint-only
+--timing``, but neither has been built or run under Verilator.
 
 Cover points
 ------------

@@ -114,8 +114,9 @@ tools, and which step each one runs, are listed in `tools/README.rst`.
   reduction that follows it stop `llc_req` for up to 117 cycles, while every
   read tracker is busy with the load of the broadcast epoch. With requests
   offered in 25% of cycles instead of 40%, no change stops it.
-- The measurement bench (`dv/perf`) has been run only in the team simulator,
-  and `make snoop_ratio` takes about 5 minutes of simulator time.
+- The measurement bench (`dv/perf`) has been run only in the team simulator
+  (Verilator's front end accepts it), and `make snoop_ratio` takes about 5
+  minutes of simulator time.
 - The event counters are not built, so the counter region answers with
   PSLVERR. The test `top/regs` fails on this and is kept in the list as a
   known failure.
