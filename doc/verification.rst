@@ -511,7 +511,8 @@ socket models and holds the other bridges in reset with their clocks stopped,
 or runs the four bridges against each other. The reference model, the bound
 monitors and the port checker are the same as in ``tb_top``, so every fill is
 checked against the golden value and every serialization against the snoop-set
-rule. Every run ends with a drain, and ``ERR_STATUS`` of every running bridge
+rule. The socket models hold no lines in the reference model, so with them the
+snoop-set rule has no holder to check. Every run ends with a drain, and ``ERR_STATUS`` of every running bridge
 must then read zero.
 
 .. list-table:: Files
@@ -574,8 +575,8 @@ holds 16,384 lines and offers a read in every cycle, 70% RdShared and 30%
 RdOwn, to a uniform line of a uniform region among 4,096 consecutive regions,
 half the filter. Snoops are offered in 30% of cycles. Each offer goes to one
 socket model chosen at random, which snoops a uniform line of a uniform region
-of the 4,096 homed at it, 70% SnpShared and 30% SnpInv, on behalf of one of
-the three remote sockets chosen at random. A model keeps at most eight offers
+among the 1,024 of those regions homed at it, 70% SnpShared and 30% SnpInv, on
+behalf of one of sockets 1 to 3 chosen at random. A model keeps at most eight offers
 waiting and drops further ones. The memory model answers in 10 to 60 cycles.
 
 The LLC fills up before the warmup starts, because the budget counts an
@@ -607,6 +608,11 @@ half to counters of 64 KB (16 regions, RdOwn), both interleaved over the four
 sockets in 16 KB granules, at a uniform line. Each LLC model holds 16,384 lines
 and offers a request in 40% of cycles. The links delay every flit by 5 to 40
 cycles and never stall.
+
+The specification fixes neither the split of the 10% between the two
+structures, nor the opcodes of the ring reads, nor the request rate, so these
+are choices of the test. At 40% of cycles the LLC models keep 15 to 40 reads
+outstanding in filtered mode, and the read trackers fill up in broadcast mode.
 
 The warmup lasts until every socket has had 20,000 requests accepted on
 ``llc_req``, and the measurement until every socket has had 5,000 more. The
