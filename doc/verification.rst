@@ -611,7 +611,7 @@ cycles and never stall.
 
 The specification fixes neither the split of the 10% between the two
 structures, nor the opcodes of the ring reads, nor the request rate, so these
-are choices of the test. At 40% of cycles the LLC models keep 15 to 40 reads
+are choices of the test. At 40% of cycles the LLC models keep 30 to 60 reads
 outstanding in filtered mode, and the read trackers fill up in broadcast mode.
 
 The warmup lasts until every socket has had 20,000 requests accepted on
