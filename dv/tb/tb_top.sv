@@ -1511,6 +1511,7 @@ module tb_top;
 
   `include "tb_tests_modes.svh"
   `include "tb_tests_counters.svh"
+  `include "tb_tests_perf.svh"
 
   // end of test
   int latency = -1;
@@ -1616,6 +1617,7 @@ module tb_top;
       "way_mask_reduce": test_way_mask_reduce();
       "filter_toggle": test_filter_toggle();
       "counters": test_counters();
+      "pin_progress": test_pin_progress();
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
