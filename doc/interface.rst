@@ -666,7 +666,8 @@ significant bit down.
 Filter rules, applied in pipeline order:
 
 1. A read that hits sets its line's presence bit. A read that misses allocates
-   a victim way as Unknown with that one presence bit set.
+   a victim way as Unknown with that one presence bit set. A read refused by a
+   set reservation does neither.
 2. A snoop from requester socket C to a valid entry sets C's sharer bit and
    turns Private into Shared. A SnpInv clears the line's presence bit, except
    as stated under Snoops.
@@ -696,6 +697,48 @@ pipeline until a tracker of that set retires or a slot frees, or at most 256
 cycles. A local read to a region held by a back-invalidation slot waits until
 the slot frees.
 
+Set reservations
+~~~~~~~~~~~~~~~~
+
+New reads that hit can keep every active way of a set pinned for as long as
+they keep coming, and a read that needs a way there, or a sweep that must
+remove a pinned entry, would then wait without end. The filter therefore
+reserves such a set for the first waiter and refuses the other local reads of
+the set until that waiter is served. There are 4 reservations. Each holds a
+bank and set, and either the requester tracker of a read (the op's id field)
+or the sweep.
+
+1. A read that gets Retry because every active way of its set is pinned takes
+   a free reservation for the set, for its tracker.
+2. A way or flush sweep op that must revisit its set takes a free reservation
+   for the set, for the sweep.
+3. A read of a reserved set from any tracker but the holder gets Retry. The
+   refusal comes before the slot and hit checks, so the read changes nothing,
+   pins nothing and reports no hit.
+4. The holder's reads are looked up as usual. A read reservation is released
+   when a read of the holder hits or allocates. A sweep reservation is
+   released when a sweep op of the set does not have to revisit it.
+5. A reservation is taken only when the set holds none. When all 4 are in use
+   the Retry takes none.
+
+Snoops, evictions, merges and departure sweeps are never refused and take no
+reservation. A replayed read sends its request again without a lookup, so it
+keeps its pin and is not refused either. Reservations are taken and released
+in P3 in pipeline order, so every read whose P2 comes after that P3 sees the
+change.
+
+While a set is reserved, only the holder can add a pin to it. The trackers
+that pinned its ways when the reservation was taken have all looked up, and
+complete without any lookup of their own, so they retire. A read that holds
+the reservation is therefore served at its first lookup after the last of
+them has retired, provided a slot is free when its victim has presence bits.
+That retirement is a wake event for the set, so the read re-enters without
+waiting for the 256-cycle limit. A sweep likewise finishes the set at its
+first revisit after that retirement, under the same slot condition. The bound
+covers the holder only. Other reads of the set wait for the release and then
+compete again, so a steady stream of misses to one set can delay them over
+several reservations.
+
 Back-invalidation
 -----------------
 
@@ -711,7 +754,9 @@ Sweeps walk every set, one op per set at the lowest priority. A way sweep
 removes the entries of the ways outside the active mask and a flush sweep
 removes every entry. One pass evicts at most one entry with presence bits
 (into a free slot) and drops any number without, and the set is visited again
-while work remains (a pinned entry, another victim, or no free slot). A
+while work remains (a pinned entry, another victim, or no free slot). A set
+that must be visited again is reserved for the sweep (Filter entries, Set
+reservations), so new reads cannot keep its entries pinned. A
 departure sweep clears the departed socket's sharer bit in every entry of the
 set, pinned or not, and turns a Shared entry whose vector empties into
 Private.
@@ -951,9 +996,10 @@ whose set equals that of the op accepted in the cycle before is not accepted
 other units happen in P2, from registered state: the pinned-way search
 (``rqt_pin_mask_p2``), the line and region busy searches and the slot search
 (``biv_slot_*_p2``). The free-slot check for a victim uses ``biv_free_mask`` in
-P3. Because two ops of one set are at least two cycles apart, P2 of the later
-op follows P3 of the earlier, and every op sees the effects of every earlier
-op.
+P3. The set reservation of a read is matched in P2, and reservations are taken
+and released in P3. Because two ops of one set are at least two cycles apart,
+P2 of the later op follows P3 of the earlier, and every op sees the effects of
+every earlier op.
 
 Result bus
 ~~~~~~~~~~
@@ -975,9 +1021,11 @@ cycle between.
        ``rfa_res_soc``
      - The op's own fields
    * - ``rfa_res_hit``, ``rfa_res_way``
-     - Hit, and the way hit or allocated (reads)
+     - Hit, and the way hit or allocated (reads). A read that gets Retry or
+       park reports no hit.
    * - ``rfa_res_retry``
-     - No victim available. The read must wait.
+     - No victim available, or the set is reserved for another waiter
+       (Filter entries, Set reservations). The read must wait.
    * - ``rfa_res_park_slot``
      - The read's region is held by a back-invalidation slot. The read must
        wait for a slot to free.
@@ -1010,7 +1058,9 @@ read tracker of the P2 op's line has looked up and not retired.
 region. ``rqt_wake_*`` pulses for one cycle with the bank and set of a read
 tracker that retires after having recorded a way. ``rqt_epoch_active[e]`` is
 high while a tracker that sampled epoch e is allocated. ``rqt_read_active`` is
-high while any read tracker is allocated.
+high while any read tracker is allocated. A read that got Retry or park
+re-enters on ``rqt_rpl`` with its own tracker in the id field, which is how a
+set reservation knows its holder.
 
 Back-invalidation and filter
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
