@@ -41,8 +41,8 @@ socket number, and stands in for ``aeg_rqt`` and ``aeg_biv``.
    * - File
      - Contents
    * - ``dv/unit/rfa/rfa_model.sv``
-     - Filter model (every entry of every bank), sharer and socket-mask
-       conversion, snoop set and probe merge rules
+     - Filter model (every entry of every bank), set reservations, sharer and
+       socket-mask conversion, snoop set and probe merge rules
    * - ``dv/unit/rfa/rfa_macro_spy.sv``
      - Checker bound into every filter macro that records its writes
    * - ``dv/unit/rfa/tb_rfa.sv``
@@ -67,6 +67,13 @@ on ``biv_slot_freed``. The P2 searches are answered from the registered state of
 these two models together with the result on the bus in the same cycle, which
 carries the op that left P3 one cycle earlier. ``biv_free_mask`` is the
 registered set of free slots.
+
+In the random tests a read that gets Retry or park re-enters on ``rqt_rpl``
+with the same record, as the requester does: at once when its result has the
+wake flag, otherwise at a retirement in its set (not for a park), at a slot
+release, or after 128 to 256 cycles. Waiting reads are dropped at the end of
+the traffic, except in ``random_starve``, which gives every outstanding read
+its own id and waits for all of them to be served.
 
 Checks
 ~~~~~~
@@ -105,6 +112,10 @@ free slots that the bench showed in P3. The model then applies the op.
    * - Slot park
      - A read to a region held by a slot gets ``park_slot`` and changes
        nothing
+   * - Set reservations
+     - A read of a set reserved for another tracker or for the sweep gets
+       Retry, no hit and no victim, and changes nothing. The model takes and
+       releases reservations by the rules of the specification, four at most
    * - Snoops
      - ``line_pres`` and ``region_pres``, sharer recording, Private to Shared
        and the SnpInv presence rule with ``rqt_line_busy_p2``
@@ -178,6 +189,21 @@ Tests
      - Random changes of filter enable, members and epoch under traffic
    * - ``random_ways``
      - Random changes of the active way mask under traffic, with no sweep
+   * - ``reserve``
+     - A read refused for the only active way reserves the set. Hits from
+       other trackers on both read channels are refused while snoops, merges
+       and evictions go on, the holder is served once the pin retires, the
+       next waiter takes over, and a fifth waiting set takes no reservation
+   * - ``reserve_sweep``
+     - A way sweep that meets a pinned entry reserves the set, reads are
+       refused until the revisit removes the entry
+   * - ``random_starve``
+     - Hot regions of one set read by many trackers that live 100 to 400
+       cycles, with reads of new regions of the set, first with one active
+       way and then with eight, then a way sweep of a hot region in a removed
+       way. Every reservation must be released within 1,400 cycles, the sweep
+       must finish, and every read must be served once the traffic stops. The
+       longest hold and the longest wait of any read are printed
 
 Home serializer bench
 ---------------------

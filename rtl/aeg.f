@@ -7,6 +7,7 @@ rtl/rfa/aeg_rfa.v
 rtl/rfa/aeg_rfa_arb.v
 rtl/rfa/aeg_rfa_rank.v
 rtl/rfa/aeg_rfa_repl.v
+rtl/rfa/aeg_rfa_rsv.v
 rtl/rfa/aeg_rfa_wbuf.v
 rtl/rqt/aeg_rqt.v
 rtl/rqt/aeg_rqt_cam.v

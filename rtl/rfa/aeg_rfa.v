@@ -498,19 +498,41 @@ module aeg_rfa (
 
   wire [AEG_BIV_N-1:0] free_slots_p3 = biv_free_mask & ~slot_claimed;
 
-  // p3 victim choice
-  wire [AEG_WAYS-1:0] alloc_p3;
+  // set reservations
+  wire block_p3;
+  wire retry_pinned_p3;
   wire retry_p3;
   wire park_p3;
+  wire swp_pinned_p3;
+
+  aeg_rfa_rsv u_rsv (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid_p2(valid_p2),
+      .type_p2(type_p2),
+      .id_p2(op_p2[AEG_OP_ID_LSB+:AEG_RQT_W]),
+      .bankset_p2({set_p2, bank_p2}),
+      .block_p3(block_p3),
+      .valid_p3(valid_p3),
+      .type_p3(type_p3),
+      .id_p3(op_p3[AEG_OP_ID_LSB+:AEG_RQT_W]),
+      .bankset_p3({set_p3, bank_p3}),
+      .retry_pinned_p3(retry_pinned_p3),
+      .served_p3(!retry_p3 && !park_p3),
+      .swp_pinned_p3(swp_pinned_p3)
+  );
+
+  // p3 victim choice
+  wire [AEG_WAYS-1:0] alloc_p3;
   wire vic_valid_p3;
   wire [AEG_WAYS-1:0] vic_way_p3;
   wire [AEG_BIV_W-1:0] vic_slot_p3;
-  wire swp_pinned_p3;
 
   aeg_rfa_repl u_repl (
       .op_type(type_p3),
       .hit(|hit_p3),
       .slot_hit(slot_hit_p3),
+      .block(block_p3),
       .way_mask(way_mask_p3),
       .pin_mask(pin_p3),
       .way_valid(way_valid_p3),
@@ -519,6 +541,7 @@ module aeg_rfa (
       .free_slots(free_slots_p3),
       .alloc(alloc_p3),
       .retry(retry_p3),
+      .retry_pinned(retry_pinned_p3),
       .park(park_p3),
       .vic_valid(vic_valid_p3),
       .vic_way(vic_way_p3),
@@ -544,7 +567,8 @@ module aeg_rfa (
   // p3 next state in aeg_rse
   assign rfa_p3_op = op_p3;
   assign rfa_p3_row = row_p3;
-  assign rfa_p3_hit = park_p3 ? {AEG_WAYS{1'b0}} : hit_p3;
+  // a parked or refused read changes nothing
+  assign rfa_p3_hit = (park_p3 || block_p3) ? {AEG_WAYS{1'b0}} : hit_p3;
   assign rfa_p3_alloc = alloc_p3;
   assign rfa_p3_filter_en = filter_en_p3;
   assign rfa_p3_members = members_p3;

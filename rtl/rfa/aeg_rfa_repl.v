@@ -2,6 +2,7 @@ module aeg_rfa_repl (
     input wire [3:0] op_type,
     input wire hit,
     input wire slot_hit,
+    input wire block,
     input wire [7:0] way_mask,
     input wire [7:0] pin_mask,
     input wire [7:0] way_valid,
@@ -12,6 +13,7 @@ module aeg_rfa_repl (
     // way allocated by a read, or ways evicted by a sweep
     output reg [7:0] alloc,
     output reg retry,
+    output reg retry_pinned,
     output reg park,
     output reg vic_valid,
     output reg [7:0] vic_way,
@@ -65,16 +67,20 @@ module aeg_rfa_repl (
   always @(*) begin
     alloc = {AEG_WAYS{1'b0}};
     retry = 1'b0;
+    retry_pinned = 1'b0;
     park = 1'b0;
     vic_valid = 1'b0;
     vic_way = {AEG_WAYS{1'b0}};
     swp_pinned = 1'b0;
     if (is_read) begin
-      if (slot_hit) begin
+      if (block) begin
+        retry = 1'b1;
+      end else if (slot_hit) begin
         park = 1'b1;
       end else if (!hit) begin
         if (!(|candidates) || (read_vic_pres && !slot_free)) begin
           retry = 1'b1;
+          retry_pinned = !(|candidates);
         end else begin
           alloc = read_victim;
           vic_valid = read_vic_pres;

@@ -34,7 +34,13 @@ module aeg_rfa_sva (
     input logic rse_row_write,
     input logic rse_changed,
     input logic [3:0] rse_sset,
-    input logic rfa_res_valid
+    input logic rfa_res_valid,
+    input logic block_p3,
+    input logic retry_p3,
+    input logic [7:0] alloc_p3,
+    input logic [7:0] rfa_p3_hit,
+    input logic [3:0] rsv_valid_q,
+    input logic [9:0] rsv_key_q[0:3]
 );
 
   `include "aeg_defs.vh"
@@ -134,6 +140,24 @@ module aeg_rfa_sva (
       rse_row
   ));
 
+  // a refused read gets Retry and changes nothing
+  a_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (valid_p3 && block_p3) |-> (retry_p3 && (alloc_p3 == 8'd0) && (rfa_p3_hit == 8'd0)));
+
+  // at most one reservation per set
+  genvar r;
+  genvar q;
+  generate
+    for (r = 0; r < 4; r = r + 1) begin : g_rsv
+      for (q = r + 1; q < 4; q = q + 1) begin : g_pair
+        a_rsv_once :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            (rsv_valid_q[r] && rsv_valid_q[q]) |-> (rsv_key_q[r] != rsv_key_q[q]));
+      end
+    end
+  endgenerate
+
   a_sset_self :
   assert property (@(posedge clk) disable iff (!rst_n) valid_p3 |-> !rse_sset[socket_id]);
 
@@ -172,5 +196,11 @@ bind aeg_rfa aeg_rfa_sva u_sva (
     .rse_row_write(rse_row_write),
     .rse_changed(rse_changed),
     .rse_sset(rse_sset),
-    .rfa_res_valid(rfa_res_valid)
+    .rfa_res_valid(rfa_res_valid),
+    .block_p3(block_p3),
+    .retry_p3(retry_p3),
+    .alloc_p3(alloc_p3),
+    .rfa_p3_hit(rfa_p3_hit),
+    .rsv_valid_q(u_rsv.rsv_valid_q),
+    .rsv_key_q(u_rsv.rsv_key_q)
 );

@@ -147,4 +147,59 @@ package rfa_model_pkg;
     return e;
   endfunction
 
+  // set reservations, each for one waiting read tracker or for the sweep
+  localparam int RSV_N = 4;
+
+  typedef struct packed {
+    logic valid;
+    logic sweep;
+    logic [9:0] key;
+    logic [6:0] id;
+  } rsv_t;
+
+  rsv_t rsv[RSV_N];
+
+  function automatic void rsv_clear();
+    foreach (rsv[i]) rsv[i] = '0;
+  endfunction
+
+  function automatic int rsv_find(logic [9:0] key);
+    foreach (rsv[i]) if (rsv[i].valid && rsv[i].key == key) return i;
+    return -1;
+  endfunction
+
+  // a read is refused when its set is reserved for another waiter
+  function automatic bit rsv_refuses(logic [9:0] key, logic [6:0] id);
+    int i;
+    i = rsv_find(key);
+    return i >= 0 && (rsv[i].sweep || rsv[i].id != id);
+  endfunction
+
+  function automatic bit rsv_holds(logic [9:0] key, logic [6:0] id);
+    int i;
+    i = rsv_find(key);
+    return i >= 0 && !rsv[i].sweep && rsv[i].id == id;
+  endfunction
+
+  // taken only when the set has none and one is free
+  function automatic bit rsv_take(logic [9:0] key, bit sweep, logic [6:0] id);
+    if (rsv_find(key) >= 0) return 0;
+    foreach (rsv[i]) begin
+      if (!rsv[i].valid) begin
+        rsv[i].valid = 1'b1;
+        rsv[i].sweep = sweep;
+        rsv[i].key = key;
+        rsv[i].id = sweep ? 7'd0 : id;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic void rsv_release(logic [9:0] key);
+    int i;
+    i = rsv_find(key);
+    if (i >= 0) rsv[i] = '0;
+  endfunction
+
 endpackage

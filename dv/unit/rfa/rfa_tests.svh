@@ -476,10 +476,221 @@
     gen_tags = 14;
     for (int i = 0; i < gen_sets; i++) gen_set_list[i] = 10'(rnd());
     gen_set_list[1] = {gen_set_list[0][9:2] ^ 8'h01, gen_set_list[0][1:0]};
+    reenter = 1;
     gen_on = 1;
     wait_cycles(cycles);
     gen_on = 0;
     auto_retire = 1;
+    // waiting reads are dropped, so the final contents are stable
+    reenter = 0;
+    parked.delete();
+  endtask
+
+  // a read refused for a pinned way reserves its set, and new hits wait
+  task automatic t_reserve();
+    res_t r;
+    wait_init();
+    cfg_way_mask <= 8'h01;
+    wait_cycles(2);
+    do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(1, 120, 2, 0), 10), r);
+    expect_(!r.retry && r.way == 0, "hot region in the only active way");
+    do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(2, 120, 2, 0), 20), r);
+    expect_(r.retry && !r.vic_valid, "waiter gets Retry for the pinned way");
+
+    // hits by other trackers are refused on both read channels
+    do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(1, 120, 2, 1), 11), r);
+    expect_(r.retry && !r.hit, "new hit refused while the set is reserved");
+    do_op(CH_RPL, mk_op(AEG_OP_RD_OWN, A(1, 120, 2, 2), 12), r);
+    expect_(r.retry && !r.hit, "re-entry of another tracker refused");
+
+    // snoops, merges and evictions go on
+    snoop(A(1, 120, 2, 0), 0, 0, r);
+    expect_(r.hit && r.line_pres, "snoop in a reserved set");
+    merge(A(1, 120, 2, 0), OTHERS, 4'b0001, 4'b0000, r);
+    expect_(r.hit, "merge in a reserved set");
+    evict(A(1, 120, 2, 0), r);
+    expect_(r.hit, "eviction in a reserved set");
+
+    // the holder passes, and another set is not held back
+    do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(2, 120, 2, 0), 20), r);
+    expect_(r.retry, "holder still finds the way pinned");
+    do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(1, 121, 2, 0), 13), r);
+    expect_(!r.retry, "another set is not reserved");
+    retire_all();
+    settle();
+    do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(3, 120, 2, 0), 30), r);
+    expect_(r.retry && !r.hit, "reservation outlasts the pin");
+    do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(2, 120, 2, 0), 20), r);
+    expect_(!r.retry && !r.hit && r.way == 0, "holder allocates the freed way");
+
+    // released: the old region now misses and its reader waits in turn
+    do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(1, 120, 2, 1), 11), r);
+    expect_(r.retry && !r.hit, "next waiter");
+    do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(2, 120, 2, 1), 21), r);
+    expect_(r.retry && !r.hit, "hit on the new entry refused");
+    retire_all();
+    settle();
+    do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(1, 120, 2, 1), 11), r);
+    expect_(!r.retry && r.way == 0 && r.vic_valid, "second holder served");
+    do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(1, 120, 2, 2), 22), r);
+    expect_(r.hit, "hits pass once the holder is served");
+    retire_all();
+    settle();
+
+    // four reservations at most, a fifth waiting set takes none
+    for (int i = 0; i < 5; i++) begin
+      do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(1, 130 + i, 0, 0), 40 + i), r);
+      do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(2, 130 + i, 0, 0), 50 + i), r);
+      expect_(r.retry, "waiter of a pinned set");
+    end
+    do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(1, 133, 0, 1), 60), r);
+    expect_(r.retry && !r.hit, "fourth reserved set refuses hits");
+    do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(1, 134, 0, 1), 61), r);
+    expect_(r.hit, "fifth set has no reservation");
+    retire_all();
+    for (int k = 0; k < 4; k++) free_slot(k);
+    settle();
+    for (int i = 0; i < 4; i++) begin
+      do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(2, 130 + i, 0, 0), 50 + i), r);
+      expect_(!r.retry, "holders served");
+      if (r.vic_valid) free_slot(r.vic_slot);
+      settle();
+    end
+    retire_all();
+    settle();
+    cfg_way_mask <= 8'hFF;
+    wait_cycles(2);
+  endtask
+
+  // a sweep that meets a pinned entry reserves the set until it is done
+  task automatic t_reserve_sweep();
+    res_t r;
+    int way[8];
+    int lines[8] = '{1, 1, 1, 1, 1, 1, 1, 1};
+    int w7;
+    int w0;
+    wait_init();
+    fill_set(3, 140, 1, lines, way);
+    for (int i = 0; i < 8; i++) begin
+      if (way[i] == 7) w7 = i;
+      if (way[i] == 0) w0 = i;
+      if (way[i] != 7) retire_line(A(1 + i, 140, 3, 0));
+    end
+    settle();
+    cfg_way_mask <= 8'h7F;
+    wait_cycles(2);
+    do_op(CH_SWP, mk_op(AEG_OP_SWP_WAY, A(0, 140, 3, 0)), r);
+    expect_(r.swp_pinned && !r.vic_valid, "sweep meets the pinned entry");
+    do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(1 + w7, 140, 3, 1), 5), r);
+    expect_(r.retry && !r.hit, "hit on the pinned entry refused during the sweep");
+    do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(1 + w0, 140, 3, 1), 6), r);
+    expect_(r.retry && !r.hit, "hit on an active way refused during the sweep");
+    snoop(A(1 + w7, 140, 3, 0), 2, 0, r);
+    expect_(r.hit && r.line_pres, "snoop during the sweep");
+    retire_all();
+    settle();
+    do_op(CH_SWP, mk_op(AEG_OP_SWP_WAY, A(0, 140, 3, 0)), r);
+    expect_(!r.swp_pinned && r.vic_valid && r.vic_region == {26'(1 + w7), 8'd140, 2'd3}, "sweep revisit evicts");
+    do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(1 + w0, 140, 3, 1), 6), r);
+    expect_(r.hit && !r.retry, "reads pass once the sweep is done");
+    retire_all();
+    settle();
+    cfg_way_mask <= 8'hFF;
+    wait_cycles(2);
+  endtask
+
+  // hot regions that new hits keep pinned, with reads of other regions of
+  // the set and a way sweep waiting; every waiter must be served in bounded time
+  task automatic t_random_starve(int cycles);
+    logic [9:0] keys[3];
+    res_t r;
+    int hot;
+    wait_init();
+    for (int i = 0; i < 3; i++) keys[i] = 10'(rnd());
+    keys[1] = {keys[0][9:2] ^ 8'h01, keys[0][1:0]};
+    keys[2] = {keys[0][9:2] ^ 8'h02, keys[0][1:0]};
+    auto_retire = 1;
+    auto_free = 1;
+    trk_life_min = 100;
+    trk_life_max = 400;
+    slot_life_max = 60;
+    gap_pct = 5;
+    starve_mode = 1;
+    reenter = 1;
+    // the pins present at a take retire within trk_life_max, then the holder
+    // re-enters behind at most 96 other re-entries and may wait for a slot
+    rsv_bound = trk_life_max + 1000;
+    waiter_tag = 1000;
+
+    // one active way holding one hot region
+    cfg_way_mask <= 8'h01;
+    wait_cycles(2);
+    starve_key = keys[0];
+    hot_tag[0] = 1;
+    hot_n = 1;
+    hot_pct = 4;
+    waiter_pm = 2;
+    starve_on = 1;
+    wait_cycles(cycles / 3);
+
+    // eight active ways holding eight hot regions
+    cfg_way_mask <= 8'hFF;
+    starve_key = keys[1];
+    for (int i = 0; i < 8; i++) hot_tag[i] = 1 + i;
+    hot_n = 8;
+    hot_pct = 12;
+    waiter_pm = 4;
+    wait_cycles(cycles / 3);
+
+    // a way sweep of a hot region that new hits keep pinned
+    waiter_pm = 0;
+    hot_n = 0;
+    cfg_way_mask <= 8'h03;
+    starve_key = keys[2];
+    wait_cycles(2);
+    for (int t = 0; t < 2; t++) begin
+      int id;
+      id = alloc_id();
+      do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, {26'(1 + t), keys[2], 6'd0}, id), r);
+      expect_(!r.retry && r.way < 2, "sweep set filled");
+      if (r.way == 1) hot = 1 + t;
+    end
+    cfg_way_mask <= 8'h01;
+    hot_tag[0] = hot;
+    hot_n = 1;
+    hot_pct = 4;
+    wait_cycles(600);
+    swp_op = mk_op(AEG_OP_SWP_WAY, {26'b0, keys[2], 6'b0});
+    swp_due = cyc;
+    swp_done = 0;
+    swp_drive = 1;
+    begin
+      longint start;
+      start = cyc;
+      while (!swp_done && cyc - start < rsv_bound + 2000) @(posedge clk);
+      if (!swp_done) fail("starve.sweep", $sformatf("way sweep of a hot set unfinished after %0d cycles", cyc - start));
+      else $display("way sweep of the hot set finished in %0d cycles, %0d visits", cyc - start, n_swp_visits);
+    end
+    swp_drive = 0;
+    wait_cycles(cycles / 6);
+
+    // no new reads, every waiting read is served
+    starve_on = 0;
+    begin
+      longint start;
+      bit busy;
+      start = cyc;
+      do begin
+        @(posedge clk);
+        busy = 0;
+        foreach (id_busy[k]) if (id_busy[k]) busy = 1;
+      end while (busy && cyc - start < 20000);
+      if (busy) fail("starve.drain", "reads still waiting 20000 cycles after the traffic stopped");
+    end
+    reenter = 0;
+    parked.delete();
+    cfg_way_mask <= 8'hFF;
+    if (n_rsv_take == 0) fail("vacuous", "no reservation taken");
   endtask
 
   // with every candidate tied, the victim pointer has to move between replacements
@@ -552,6 +763,9 @@
       "same_set": t_same_set();
       "sweep": t_sweep();
       "tie_break": t_tie_break();
+      "reserve": t_reserve();
+      "reserve_sweep": t_reserve_sweep();
+      "random_starve": t_random_starve(30000);
       "random": begin
         gap_pct = 25;
         cancel_pct = 5;

@@ -331,6 +331,45 @@ module tb_rfa;
   bit swp_hold;
   logic [9:0] swp_hold_set;
   int swp_hold_seq;
+  int trk_life_min;
+
+  // re-entry of reads that got Retry or park, as the requester does it
+  typedef struct {
+    logic [66:0] op;
+    logic [9:0] key;
+    longint due;
+    bit slot;
+  } park_t;
+
+  bit reenter;
+  park_t parked[$];
+
+  // starvation test: one id per outstanding read, waiting times and bounds
+  bit starve_mode;
+  bit starve_on;
+  logic [9:0] starve_key;
+  int hot_tag[8];
+  int hot_n;
+  int hot_pct;
+  int waiter_pm;
+  int waiter_tag;
+  bit id_busy[96];
+  longint id_since[96];
+  longint rsv_since[int];
+  longint rsv_bound;
+  int n_rsv_take;
+  int n_rsv_release;
+  int n_refused;
+  longint rsv_hold_max;
+  longint read_wait_max;
+  int read_wait_tag;
+  bit swp_drive;
+  bit swp_wait;
+  bit swp_done;
+  longint swp_due;
+  int swp_seq;
+  logic [66:0] swp_op;
+  int n_swp_visits;
 
   // checks and counts
   int errors;
@@ -468,6 +507,7 @@ module tb_rfa;
     res_t a;
     entry_t e;
     int h;
+    bit refused;
     logic [1:0] b;
     logic [7:0] s;
     logic [5:0] li;
@@ -480,6 +520,7 @@ module tb_rfa;
     h = find_way(r.addr);
     e = (h >= 0) ? filt[b][s][h] : '0;
     tag = $sformatf("seq=%0d type=%0d addr=%h acc=%0d", r.seq, r.typ, r.addr, r.t_acc);
+    refused = is_read(r.typ) && rsv_refuses(set_key(r.addr), r.id);
 
     a.done = 1;
     a.cancelled = 0;
@@ -521,8 +562,9 @@ module tb_rfa;
       fail("p2.query", $sformatf("%s no p2 search seen for the op", tag));
 
     if (!is_sweep(r.typ)) begin
-      chk(rfa_res_hit == (h >= 0), "res.hit", $sformatf("%s got hit %0d exp %0d", tag, rfa_res_hit, h >= 0));
-      if (h >= 0)
+      chk(rfa_res_hit == (h >= 0 && !refused), "res.hit",
+          $sformatf("%s got hit %0d exp %0d (refused %0d)", tag, rfa_res_hit, h >= 0 && !refused, refused));
+      if (h >= 0 && !refused)
         chk(rfa_res_way == 3'(h), "res.way", $sformatf("%s got way %0d exp %0d", tag, rfa_res_way, h));
       chk(rfa_res_rstate == ((h >= 0) ? e.st : AEG_RS_INV), "res.rstate",
           $sformatf("%s got rstate %0d exp %0d", tag, rfa_res_rstate, (h >= 0) ? e.st : AEG_RS_INV));
@@ -543,7 +585,7 @@ module tb_rfa;
       chk(!rfa_res_swp_pinned, "res.swp_pinned", $sformatf("%s swp_pinned on a non-sweep", tag));
 
     case (1'b1)
-      is_read(r.typ): check_read(r, h, e, tag);
+      is_read(r.typ): check_read(r, h, e, tag, refused);
       is_evict(r.typ): begin
         n_evict++;
         if (h >= 0) filt[b][s][h].pres[li] = 1'b0;
@@ -583,7 +625,7 @@ module tb_rfa;
     endcase
   endfunction
 
-  function automatic void check_read(op_rec_t r, int h, entry_t e, string tag);
+  function automatic void check_read(op_rec_t r, int h, entry_t e, string tag, bit refused);
     logic [1:0] b;
     logic [7:0] s;
     logic [5:0] li;
@@ -597,6 +639,16 @@ module tb_rfa;
     s = la_set(r.addr);
     li = la_lidx(r.addr);
 
+    if (refused) begin
+      n_refused++;
+      chk(rfa_res_retry && !rfa_res_park_slot, "read.refused",
+          $sformatf("%s set reserved for another waiter, got retry %0d park %0d hit %0d", tag,
+                    rfa_res_retry, rfa_res_park_slot, rfa_res_hit));
+      chk(!rfa_res_vic_valid, "read.refused", $sformatf("%s refused read moved a victim", tag));
+      note_wait(r, 0);
+      return;
+    end
+
     if (h >= 0) begin
       n_rd_hit++;
       chk(!rfa_res_retry && !rfa_res_park_slot, "read.hit", $sformatf("%s hit with retry or park", tag));
@@ -607,6 +659,7 @@ module tb_rfa;
       n_sset++;
       filt[b][s][h].pres[li] = 1'b1;
       add_tracker(r.addr, 3'(h));
+      note_served(r);
       return;
     end
 
@@ -616,6 +669,7 @@ module tb_rfa;
           $sformatf("%s region held by slot %0d, got park %0d retry %0d", tag, r.slot_idx,
                     rfa_res_park_slot, rfa_res_retry));
       chk(!rfa_res_vic_valid, "read.park", $sformatf("%s parked read moved a victim", tag));
+      note_wait(r, 1);
       return;
     end
     chk(!rfa_res_park_slot, "read.park", $sformatf("%s park_slot without a slot", tag));
@@ -636,12 +690,15 @@ module tb_rfa;
       chk(rfa_res_retry, "read.retry",
           $sformatf("%s expected Retry (cand %b free %b), got way %0d", tag, cand, r.free_eff, rfa_res_way));
       chk(!rfa_res_vic_valid, "read.retry", $sformatf("%s retry with a victim", tag));
+      if (cand == 0) take_rsv(set_key(r.addr), 0, r.id);
+      note_wait(r, 0);
       return;
     end
     if (rfa_res_retry) begin
       fail("read.retry", $sformatf("%s unexpected Retry (cand %b inv %0d min %0d free %b pin %b mask %b)",
                                    tag, cand, has_inv, min_cnt, r.free_eff, r.pin, r.way_mask));
       n_retry++;
+      note_wait(r, 0);
       return;
     end
 
@@ -682,7 +739,52 @@ module tb_rfa;
       filt[b][s][w].tag = la_tag(r.addr);
       filt[b][s][w].pres[li] = 1'b1;
       add_tracker(r.addr, 3'(w));
+      note_served(r);
     end
+  endfunction
+
+  // reservations taken and released by the model, with their holding times
+  function automatic void take_rsv(logic [9:0] key, bit sweep, logic [6:0] id);
+    if (rsv_take(key, sweep, id)) begin
+      n_rsv_take++;
+      rsv_since[int'(key)] = cyc;
+    end
+  endfunction
+
+  function automatic void release_rsv(logic [9:0] key);
+    longint held;
+    rsv_release(key);
+    n_rsv_release++;
+    if (rsv_since.exists(int'(key))) begin
+      held = cyc - rsv_since[int'(key)];
+      if (held > rsv_hold_max) rsv_hold_max = held;
+      rsv_since.delete(int'(key));
+    end
+  endfunction
+
+  // a read that hit or allocated
+  function automatic void note_served(op_rec_t r);
+    if (rsv_holds(set_key(r.addr), r.id)) release_rsv(set_key(r.addr));
+    if (starve_mode && id_busy[r.id]) begin
+      if (cyc - id_since[r.id] > read_wait_max) begin
+        read_wait_max = cyc - id_since[r.id];
+        read_wait_tag = la_tag(r.addr);
+      end
+      id_busy[r.id] = 0;
+    end
+  endfunction
+
+  // a read that must wait re-enters on a wake event of its set, a slot
+  // release, or after 128 to 256 cycles, and at once if an event came in flight
+  function automatic void note_wait(op_rec_t r, bit slot_park);
+    park_t p;
+    if (!reenter) return;
+    if (!starve_mode && parked.size() >= 64 && !rsv_holds(set_key(r.addr), r.id)) return;
+    p.op = mk_op(r.typ, r.addr, r.id, r.soc);
+    p.key = set_key(r.addr);
+    p.due = r.wake ? cyc : cyc + urange(128, 256);
+    p.slot = slot_park;
+    parked.push_back(p);
   endfunction
 
   function automatic void check_sweep(op_rec_t r, string tag);
@@ -748,6 +850,21 @@ module tb_rfa;
     end
     chk(rfa_res_swp_pinned == pinned_any, "swp.pinned",
         $sformatf("%s got swp_pinned %0d exp %0d (pin %b)", tag, rfa_res_swp_pinned, pinned_any, r.pin));
+    begin
+      int i;
+      i = rsv_find(set_key(r.addr));
+      if (pinned_any) take_rsv(set_key(r.addr), 1, 0);
+      else if (i >= 0 && rsv[i].sweep) release_rsv(set_key(r.addr));
+    end
+    if (swp_drive && r.seq == swp_seq) begin
+      n_swp_visits++;
+      swp_wait = 0;
+      if (pinned_any) swp_due = cyc + 32;
+      else begin
+        swp_done = 1;
+        swp_drive = 0;
+      end
+    end
   endfunction
 
   function automatic void add_tracker(logic [41:0] line, logic [2:0] way);
@@ -756,7 +873,7 @@ module tb_rfa;
         trk[k].valid = 1'b1;
         trk[k].line = line;
         trk[k].way = way;
-        trk_end[k] = auto_retire ? cyc + urange(2, trk_life_max) : -1;
+        trk_end[k] = auto_retire ? cyc + urange(trk_life_min, trk_life_max) : -1;
         return;
       end
     end
@@ -808,6 +925,9 @@ module tb_rfa;
       foreach (trk[k]) trk_view[k] <= '0;
       foreach (slot[k]) slot_view[k] <= '0;
       filt_clear();
+      rsv_clear();
+      rsv_since.delete();
+      parked.delete();
       last_acc_cyc = -10;
       cyc++;
       return;
@@ -993,6 +1113,31 @@ module tb_rfa;
 
     // random traffic
     if (gen_on) generate_traffic();
+    if (starve_on) starve_traffic();
+    if (swp_drive && !swp_wait && cyc >= swp_due) begin
+      swp_seq = push(CH_SWP, swp_op);
+      swp_wait = 1;
+    end
+
+    // re-entries
+    if (parked.size() > 0) begin
+      park_t keep[$];
+      foreach (parked[i]) begin
+        if (cyc >= parked[i].due || biv_slot_freed ||
+            (!parked[i].slot && rqt_wake_valid && {rqt_wake_set, rqt_wake_bank} == parked[i].key))
+          void'(push(CH_RPL, parked[i].op));
+        else keep.push_back(parked[i]);
+      end
+      parked = keep;
+    end
+
+    // a reservation held past the bound
+    if (rsv_bound > 0) begin
+      foreach (rsv_since[k]) begin
+        if (cyc - rsv_since[k] == rsv_bound)
+          fail("starve.holder", $sformatf("bank/set %h reserved for %0d cycles", k, rsv_bound));
+      end
+    end
 
     // present the next op per channel
     for (int c = 0; c < CH_N; c++) begin
@@ -1103,6 +1248,36 @@ module tb_rfa;
       cfg_filter_en <= chance(70);
       cfg_epoch <= ~cfg_epoch;
       cfg_members <= 4'(rnd()) | (4'b1 << socket_id) | (4'b1 << ((socket_id + 1) % 4));
+    end
+  endfunction
+
+  function automatic int alloc_id();
+    for (int k = 0; k < 96; k++) begin
+      if (!id_busy[k]) begin
+        id_busy[k] = 1;
+        id_since[k] = cyc;
+        return k;
+      end
+    end
+    return -1;
+  endfunction
+
+  // reads that keep hot regions of one set pinned, and now and then a read
+  // of a new region of that set
+  function automatic void starve_traffic();
+    int id;
+    if (hot_n > 0 && chq[CH_REQ].size() < 2 && chance(hot_pct)) begin
+      id = alloc_id();
+      if (id >= 0)
+        void'(push(CH_REQ, mk_op(chance(50) ? AEG_OP_RD_SHARED : AEG_OP_RD_OWN,
+                                 {26'(hot_tag[urange(0, hot_n - 1)]), starve_key, 6'(urange(0, 63))}, id)));
+    end
+    if (waiter_pm > 0 && chq[CH_REQ].size() < 2 && int'(rnd() % 1000) < waiter_pm) begin
+      id = alloc_id();
+      if (id >= 0) begin
+        void'(push(CH_REQ, mk_op(AEG_OP_RD_SHARED, {26'(waiter_tag), starve_key, 6'(urange(0, 63))}, id)));
+        waiter_tag++;
+      end
     end
   endfunction
 
@@ -1274,6 +1449,16 @@ module tb_rfa;
     auto_retire = 0;
     auto_free = 0;
     trk_life_max = 40;
+    trk_life_min = 2;
+    reenter = 0;
+    starve_mode = 0;
+    starve_on = 0;
+    hot_n = 0;
+    waiter_pm = 0;
+    rsv_bound = 0;
+    swp_drive = 0;
+    swp_wait = 0;
+    swp_done = 0;
     slot_life_max = 60;
     gen_on = 0;
     busy_mode = 0;
@@ -1309,6 +1494,8 @@ module tb_rfa;
     $display("counts results=%0d reads_hit=%0d allocs=%0d retries=%0d parks=%0d victims=%0d dropped=%0d snoops=%0d merges=%0d evictions=%0d sweeps=%0d ssets=%0d wakes=%0d cancels=%0d same_set_blocks=%0d max_wait=%0d rows=%0d region_pres_after=%0d cycles=%0d",
              n_res, n_rd_hit, n_rd_alloc, n_retry, n_park, n_vic, n_drop, n_snp, n_mrg, n_evict, n_swp, n_sset, n_wake,
              n_cancel, n_same_set_block, n_starve_max, n_rows_checked, n_region_pres_alt, cyc);
+    $display("reservations taken=%0d released=%0d refused_reads=%0d longest_hold=%0d longest_read_wait=%0d (tag %0d)",
+             n_rsv_take, n_rsv_release, n_refused, rsv_hold_max, read_wait_max, read_wait_tag);
     if (errors == 0) $display("PASS %s seed=%0d results=%0d rows=%0d", test_name, seed, n_res, n_rows_checked);
     else begin
       foreach (err_kind[k]) $display("  %s: %0d", k, err_kind[k]);
