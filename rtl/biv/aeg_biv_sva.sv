@@ -35,7 +35,14 @@ module aeg_biv_sva (
 
     input logic biv_swp_valid,
     input logic rfa_swp_ready,
-    input logic [66:0] biv_swp_op
+    input logic [66:0] biv_swp_op,
+
+    input logic rfa_res_valid,
+    input logic [3:0] rfa_res_type,
+    input logic [41:0] rfa_res_addr,
+    input logic rfa_res_swp_pinned,
+    input logic swp_start,
+    input logic swp_active
 );
 
   // shared definitions, each unit uses a few
@@ -154,6 +161,77 @@ module aeg_biv_sva (
       biv_swp_valid |-> (swp_type == AEG_OP_SWP_WAY) || (swp_type == AEG_OP_SWP_DEPART) ||
       (swp_type == AEG_OP_SWP_FLUSH));
 
+  // sweep walk: in one pass every bank and set is offered once in walk order,
+  // apart from revisits of sets reported pinned, and finished exactly once
+  localparam WALK_W = AEG_BANK_W + AEG_SET_W;
+  localparam WALK_SETS = AEG_BANKS * AEG_SETS;
+
+  wire [WALK_W-1:0] swp_set = biv_swp_op[AEG_OP_ADDR_LSB+AEG_LA_BANK_LSB+:WALK_W];
+  wire [WALK_W-1:0] res_set = rfa_res_addr[AEG_LA_BANK_LSB+:WALK_W];
+  wire swp_fire = biv_swp_valid && rfa_swp_ready;
+  wire res_swp = rfa_res_valid && ((rfa_res_type == AEG_OP_SWP_WAY) ||
+      (rfa_res_type == AEG_OP_SWP_DEPART) || (rfa_res_type == AEG_OP_SWP_FLUSH));
+
+  logic [WALK_SETS-1:0] walk_revisit;
+  logic [WALK_SETS-1:0] walk_done;
+  logic [WALK_W:0] walk_next;
+  logic [WALK_W:0] walk_done_count;
+  wire walk_is_revisit = walk_revisit[swp_set];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_revisit <= '0;
+      walk_done <= '0;
+      walk_next <= '0;
+      walk_done_count <= '0;
+    end else if (swp_start) begin
+      walk_revisit <= '0;
+      walk_done <= '0;
+      walk_next <= '0;
+      walk_done_count <= '0;
+    end else begin
+      if (swp_fire && !walk_is_revisit) begin
+        walk_next <= walk_next + 1'b1;
+      end
+      if (res_swp && rfa_res_swp_pinned) begin
+        walk_revisit[res_set] <= 1'b1;
+      end
+      if (res_swp && !rfa_res_swp_pinned) begin
+        walk_revisit[res_set] <= 1'b0;
+        walk_done[res_set] <= 1'b1;
+        walk_done_count <= walk_done_count + 1'b1;
+      end
+    end
+  end
+
+  a_walk_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (swp_fire && !walk_is_revisit) |-> (walk_next < WALK_SETS) && (swp_set == walk_next[WALK_W-1:0]));
+
+  a_walk_active :
+  assert property (@(posedge clk) disable iff (!rst_n) swp_fire |-> swp_active);
+
+  a_walk_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (res_swp && !rfa_res_swp_pinned) |-> !walk_done[res_set]);
+
+  a_walk_pinned_revisited :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (res_swp && rfa_res_swp_pinned) |-> !walk_done[res_set]);
+
+  // a pass ends once every set is done, and only then
+  a_walk_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $fell(swp_active) |-> ($past(walk_done_count) == WALK_SETS) && ($past(walk_next) == WALK_SETS));
+
+  a_walk_finish :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (swp_active && !swp_start && (walk_done_count == WALK_SETS)) |=> !swp_active);
+
 endmodule
 
-bind aeg_biv aeg_biv_sva u_sva (.*);
+bind aeg_biv aeg_biv_sva u_sva (
+    .*,
+    .swp_start(u_swp.start),
+    .swp_active(u_swp.active_q)
+);
