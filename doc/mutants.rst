@@ -29,7 +29,7 @@ build error or a wall-clock time-out is not a catch.
 Survivors
 ---------
 
-Nine faults survive the tests as they stand. Each is either a gap in the
+Eight faults survive the tests as they stand. Each is either a gap in the
 tests, listed here and in the known issues of the README, or equivalent.
 
 .. list-table:: Surviving faults
@@ -61,11 +61,6 @@ tests, listed here and in the known issues of the README, or equivalent.
      - The error source taken is all ones while no error is pending
      - Gap. The link error test injects errors far apart, so no error is
        taken in the cycle it arrives.
-   * - 10
-     - aeg_biv
-     - The sweep walk steps by zero
-     - Gap. The way-mask test passes with it. Its effect on the walk has not
-       been analysed.
    * - 19
      - aeg_rqt
      - A new read tracker counts as looked up before its lookup
