@@ -156,9 +156,15 @@ Tests are named as bench/test (``make test`` runs them, list in
      - Hits by a stream of new reads keep the only active way of a set
        pinned, so a parked read or a way sweep never finishes.
      - starvation
-     - Not fixed. The rule that new local reads to such a set wait until the
-       oldest waiter is served is not built.
-     - no test yet (listed as a known issue)
+     - The first read refused for pinned ways, or a sweep that must revisit
+       the set, reserves the set (4 reservations). Other local reads of the
+       set get Retry until the holder is served, while snoops, evictions,
+       merges and replays go on, so the holder is served at its first lookup
+       after the pins present at the take have retired. Reads other than the
+       holder are not bounded.
+     - rfa/reserve, rfa/reserve_sweep, rfa/random_starve (hold time of every
+       reservation and the drain of every waiting read checked); no
+       top-level test yet
    * - SR-5
      - A departure sweep still running when its socket rejoins erases the
        sharer bits that the socket's new snoops set.

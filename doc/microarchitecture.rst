@@ -56,6 +56,15 @@ victim is held as taken for three cycles, until ``biv_free_mask`` shows it
 busy. On an allocation the replacement pointer moves to the way after the one
 allocated.
 
+The set reservations are a four-entry table (``aeg_rfa_rsv``) of bank and set,
+holder tracker and a sweep bit. A read is compared with every entry in P2, and
+the refusal is registered for P3, where the replacement logic turns it into
+Retry with no hit and no allocation. The P2 compare is exact because only ops
+of the same set change its entry, and those are two cycles apart. Takes and
+releases are written at the end of P3, and a take uses the lowest entry that
+is free in P3, so it sees a take by the op one cycle ahead. The table adds a
+few compares of registered values to P2 and P3.
+
 Home serializer (aeg_hom)
 -------------------------
 
@@ -82,6 +91,11 @@ decoupled steps, each one per cycle and round-robin over the slots, lowest
 line first, so a busy LLC port never stalls reservations. A sweep that meets a
 set with work left puts it into a 16-entry revisit queue and retries it after
 at least 32 cycles. Sweep starts that arrive while a sweep runs are queued.
+The filter reserves a set that a sweep result reports pinned and releases it
+at the revisit that finishes the set, so the sweep itself keeps no state for
+it. The bound checker follows every pass: each bank and set must be offered
+once in walk order apart from revisits, finish exactly once, and the pass must
+end when all 1,024 have finished and not before.
 
 Link layer (aeg_lnk)
 --------------------

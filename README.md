@@ -118,9 +118,11 @@ tools, and which step each one runs, are listed in `tools/README.rst`.
   build of the final sources did not finish within 25 minutes on four jobs,
   so it has not been run under Verilator to the end. Earlier sources built in
   5 to 13 minutes and ran. `make test` uses the team simulator.
-- A stream of new hits can keep every active way of a set pinned and starve a
-  parked read or a way sweep (review case SR-4). The rule that would prevent
-  it is not built.
+- Set reservations (review case SR-4) bound the wait of the read or sweep
+  that holds a set's reservation, not of the other reads of that set. In
+  `rfa/random_starve`, where new regions keep arriving in a set with one
+  active way, a read waited up to about 9,400 cycles before it was served.
+  The reservation has no top-level test yet.
 - A response for a tracker that is not waiting for it is dropped by the home
   and the requester without setting `ERR_STATUS.UNEXPECTED`, because neither
   unit reports errors yet.
@@ -128,5 +130,5 @@ tools, and which step each one runs, are listed in `tools/README.rst`.
   snoops and BackInvs, which the specification requires.
 - The requester's request channel is one queue for every home, so a request
   to a home without credits holds back requests to other homes.
-- Nine of the thirty planted faults survive the tests (`doc/mutants.rst`),
+- Eight of the thirty planted faults survive the tests (`doc/mutants.rst`),
   which shows gaps in the tests.
