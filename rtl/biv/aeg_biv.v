@@ -143,52 +143,63 @@ module aeg_biv (
     end
   end
 
-  reg [AEG_BIV_W-1:0] rsv_last_q;
-  reg [AEG_BIV_W-1:0] binv_last_q;
-  reg [AEG_BIV_W-1:0] rsv_probe;
-  reg [AEG_BIV_W-1:0] binv_probe;
-  reg rsv_any;
-  reg binv_any;
-  reg [AEG_BIV_W-1:0] rsv_pick_slot;
-  reg [AEG_BIV_W-1:0] binv_pick_slot;
-  always @(*) begin : b_slot_rr
-    integer s;
-    rsv_any = 1'b0;
-    binv_any = 1'b0;
-    rsv_pick_slot = {AEG_BIV_W{1'b0}};
-    binv_pick_slot = {AEG_BIV_W{1'b0}};
-    for (s = 1; s <= AEG_BIV_N; s = s + 1) begin
-      rsv_probe  = rsv_last_q + s[AEG_BIV_W-1:0];
-      binv_probe = binv_last_q + s[AEG_BIV_W-1:0];
-      if (!rsv_any && rsv_cand[rsv_probe]) begin
-        rsv_any = 1'b1;
-        rsv_pick_slot = rsv_probe;
-      end
-      if (!binv_any && binv_cand[binv_probe]) begin
-        binv_any = 1'b1;
-        binv_pick_slot = binv_probe;
-      end
-    end
-  end
+  // the grant of each slot comes straight from the one-hot pick, so no slot
+  // number is decoded again on the way back into the slot maps
+  reg rsv_valid_q;
+  reg binv_valid_q;
+  wire rsv_open_stage = ~rsv_valid_q | rqt_rsv_ready;
+  wire binv_open_stage = ~binv_valid_q | snp_binv_ready;
+  wire rsv_any;
+  wire binv_any;
+  wire [AEG_BIV_W-1:0] rsv_pick_slot;
+  wire [AEG_BIV_W-1:0] binv_pick_slot;
+  wire [AEG_BIV_N-1:0] rsv_pick_oh;
+  wire [AEG_BIV_N-1:0] binv_pick_oh;
+
+  aeg_rr_pick #(
+      .N(AEG_BIV_N),
+      .W(AEG_BIV_W)
+  ) u_rsv_rr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(rsv_cand),
+      .advance(rsv_open_stage),
+      .any(rsv_any),
+      .idx(rsv_pick_slot),
+      .onehot(rsv_pick_oh)
+  );
+
+  aeg_rr_pick #(
+      .N(AEG_BIV_N),
+      .W(AEG_BIV_W)
+  ) u_binv_rr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(binv_cand),
+      .advance(binv_open_stage),
+      .any(binv_any),
+      .idx(binv_pick_slot),
+      .onehot(binv_pick_oh)
+  );
+
+  wire [AEG_BIV_N-1:0] rsv_grant = rsv_open_stage ? rsv_pick_oh : {AEG_BIV_N{1'b0}};
+  wire [AEG_BIV_N-1:0] binv_grant = binv_open_stage ? binv_pick_oh : {AEG_BIV_N{1'b0}};
 
   wire [AEG_LIDX_W-1:0] rsv_pick_line = rsv_cand_line[rsv_pick_slot];
   wire [AEG_LIDX_W-1:0] binv_pick_line = binv_cand_line[binv_pick_slot];
 
   // reservation stage
-  reg rsv_valid_q;
   reg [AEG_BIV_W-1:0] rsv_slot_q;
   reg [AEG_LIDX_W-1:0] rsv_line_q;
   reg [AEG_LINE_W-1:0] rsv_addr_q;
   wire rsv_fire = rsv_valid_q & rqt_rsv_ready;
-  wire rsv_load = rsv_any & (~rsv_valid_q | rqt_rsv_ready);
+  wire rsv_load = rsv_any & rsv_open_stage;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rsv_valid_q <= 1'b0;
-      rsv_last_q  <= {AEG_BIV_W{1'b0}};
     end else if (rsv_load) begin
       rsv_valid_q <= 1'b1;
-      rsv_last_q  <= rsv_pick_slot;
     end else if (rqt_rsv_ready) begin
       rsv_valid_q <= 1'b0;
     end
@@ -209,18 +220,15 @@ module aeg_biv (
   assign biv_rsv_addr  = rsv_addr_q;
 
   // back-invalidation stage
-  reg binv_valid_q;
   reg [AEG_LINE_W-1:0] binv_addr_q;
   reg [AEG_LLC_TAG_W-1:0] binv_tag_q;
-  wire binv_load = binv_any & (~binv_valid_q | snp_binv_ready);
+  wire binv_load = binv_any & binv_open_stage;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       binv_valid_q <= 1'b0;
-      binv_last_q  <= {AEG_BIV_W{1'b0}};
     end else if (binv_load) begin
       binv_valid_q <= 1'b1;
-      binv_last_q  <= binv_pick_slot;
     end else if (snp_binv_ready) begin
       binv_valid_q <= 1'b0;
     end
@@ -285,13 +293,13 @@ module aeg_biv (
         pres_clr[s][fin_line] = 1'b1;
         pick_clr[s][fin_line] = 1'b1;
       end
-      if (rsv_load && rsv_pick_slot == s[AEG_BIV_W-1:0]) begin
+      if (rsv_grant[s]) begin
         pick_set[s] = rsv_cand_oh[s];
       end
       if (rsv_fire && rsv_slot_q == s[AEG_BIV_W-1:0]) begin
         rsvd_set[s][rsv_line_q] = 1'b1;
       end
-      if (binv_load && binv_pick_slot == s[AEG_BIV_W-1:0]) begin
+      if (binv_grant[s]) begin
         rsvd_clr[s] = binv_cand_oh[s];
         sent_set[s] = binv_cand_oh[s];
       end
