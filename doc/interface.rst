@@ -733,8 +733,9 @@ complete without any lookup of their own, so they retire. A read that holds
 the reservation is therefore served at its first lookup after the last of
 them has retired, provided a slot is free when its victim has presence bits.
 That retirement is a wake event for the set, so the read re-enters without
-waiting for the 256-cycle limit. A sweep likewise finishes the set at its
-first revisit after that retirement, under the same slot condition. The bound
+waiting for the 256-cycle limit. A sweep likewise finishes the set within one
+revisit per remaining entry with presence bits after that retirement, under
+the same slot condition. The bound
 covers the holder only. Other reads of the set wait for the release and then
 compete again, so a steady stream of misses to one set can delay them over
 several reservations.
