@@ -121,8 +121,9 @@ tools, and which step each one runs, are listed in `tools/README.rst`.
 - Set reservations (review case SR-4) bound the wait of the read or sweep
   that holds a set's reservation, not of the other reads of that set. In
   `rfa/random_starve`, where new regions keep arriving in a set with one
-  active way, a read waited up to about 9,400 cycles before it was served.
-  The reservation has no top-level test yet.
+  active way, a read waited up to 9,417 cycles before it was served (seeds 1
+  to 5, `make run BENCH=rfa T=random_starve`). The reservation has no
+  top-level test yet.
 - A response for a tracker that is not waiting for it is dropped by the home
   and the requester without setting `ERR_STATUS.UNEXPECTED`, because neither
   unit reports errors yet.
