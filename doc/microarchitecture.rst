@@ -59,6 +59,29 @@ allocated.
 Home serializer (aeg_hom)
 -------------------------
 
+The read trackers are kept in ``aeg_hom`` itself, and the rest of the unit
+is split into modules.
+
+.. list-table:: Home serializer modules
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``aeg_hom_arv``
+     - Source picks of the read and writeback queue heads, free tracker picks
+   * - ``aeg_hom_ser``
+     - Serialization pick, serialized request register, arrival stage
+   * - ``aeg_hom_in``
+     - Response input register and the checks that a response is awaited
+   * - ``aeg_hom_wbt``
+     - Writeback trackers
+   * - ``aeg_hom_blt``
+     - Blocked-line table
+   * - ``aeg_hom_msg``
+     - Snoop, completion and WbGo output
+   * - ``aeg_hom_mem``
+     - Memory port and line buffer
+
 One read and one writeback can be taken per cycle. A read takes its
 blocked-line entry when it arrives, and that entry is its place in the line's
 queue. A tracker whose previous memory write is still waiting for its

@@ -22,6 +22,10 @@ number, so edits elsewhere in a file do not move a fault.
 Rows 9 and 27 left the table when a timing change removed their lines, and
 rows 31 and 32 were drawn to replace them.
 
+When the home serializer was split into modules, the lines of rows 11 and 26
+moved unchanged into the arrival module (``aeg_hom_arv``), and their file and
+line were updated. No row lost its line in that split.
+
 ``make mutants`` runs every row whose fault is caught against its test. A
 fault counts as caught when the test reports FAIL or an assertion fires. A
 build error or a wall-clock time-out is not a catch.

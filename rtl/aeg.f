@@ -17,9 +17,13 @@ rtl/rqt/aeg_rqt_trk.v
 rtl/rqt/aeg_rqt_tx.v
 rtl/hom/aeg_hom.v
 rtl/hom/aeg_hom_arb.v
+rtl/hom/aeg_hom_arv.v
 rtl/hom/aeg_hom_blt.v
+rtl/hom/aeg_hom_in.v
 rtl/hom/aeg_hom_mem.v
 rtl/hom/aeg_hom_msg.v
+rtl/hom/aeg_hom_ser.v
+rtl/hom/aeg_hom_wbt.v
 rtl/snp/aeg_snp.v
 rtl/snp/aeg_snp_idq.v
 rtl/biv/aeg_biv.v

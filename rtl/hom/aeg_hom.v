@@ -70,7 +70,6 @@ module aeg_hom (
   localparam SRC_N = AEG_SOCKS;
   localparam SRC_W = AEG_SOCK_W;
   localparam LINE_W = AEG_LINE_W;
-  localparam MSG_W = AEG_MSG_W;
   localparam DATA_W = AEG_DATA_W;
   localparam RID_W = AEG_RQT_W;
   localparam ST_W = 2;
@@ -117,197 +116,152 @@ module aeg_hom (
   reg [TRK_W-1:0] rd_wblt_q[0:RD_N-1];
 
   // writeback trackers
-  reg [WB_N-1:0] wb_live_q;
-  reg [WB_N-1:0] wb_wait_q;
-  reg [WB_N-1:0] wb_gsel_q;
-  reg [WB_N-1:0] wb_data_q;
-  reg [WB_N-1:0] wb_cancel_q;
-  reg [WB_N-1:0] wb_wsel_q;
-  reg [WB_N-1:0] wb_wack_q;
-  reg [HLD_W-1:0] wb_pred_q[0:WB_N-1];
-  reg [RID_W-1:0] wb_rid_q[0:WB_N-1];
-  reg [SRC_W-1:0] wb_soc_q[0:WB_N-1];
+  wire [WB_N-1:0] wb_live_q;
+  wire [WB_N-1:0] wb_wait_q;
+  wire [WB_N-1:0] wb_gsel_q;
+  wire [WB_N-1:0] wb_data_q;
+  wire [WB_N-1:0] wb_cancel_q;
+  wire [WB_N-1:0] wb_wsel_q;
 
   // every tracker
   reg [LINE_W-1:0] trk_addr_q[0:TRK_N-1];
+  // the writeback tags are read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [TRK_N-1:0] tag_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   integer t;
   integer w;
 
-  // read arrival
-  wire rd_room;
-  wire rd_take;
-  wire [SRC_W-1:0] rd_src;
-  reg [TRK_W-1:0] rd_new;
-  wire [TRK_W-1:0] blt_new;
-  wire blt_avail;
-  wire [HLD_N-1:0] rd_hit;
+  // flat views of the tracker fields, tracker t in each field's slice t
+  wire [RD_N*SRC_N-1:0] rd_todo_flat;
+  wire [RD_N*SRC_N-1:0] rd_pend_flat;
+  wire [RD_N-1:0] rd_own;
+  wire [RD_N*SRC_W-1:0] rd_soc_flat;
+  wire [RD_N*RID_W-1:0] rd_rid_flat;
+  wire [RD_N*SRC_N-1:0] rd_sset_flat;
+  wire [RD_N*TRK_W-1:0] rd_blt_flat;
+  wire [RD_N*SRC_N-1:0] rd_pres_flat;
+  wire [WB_N*RID_W-1:0] wb_rid_flat;
+  wire [WB_N*SRC_W-1:0] wb_soc_flat;
+  wire [TRK_N*LINE_W-1:0] trk_addr_flat;
 
-  assign rd_room = init_done & (|(~rd_live_q)) & blt_avail;
-
-  aeg_hom_arb #(
-      .N(SRC_N),
-      .W(SRC_W)
-  ) u_rd_src_arb (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .req  (lnk_hom_rd_valid & {SRC_N{rd_room}}),
-      .take (rd_take),
-      .taken(rd_src),
-      .any  (rd_take),
-      .idx  (rd_src)
-  );
-
-  // the replay flag needs nothing at the home
-  /* verilator lint_off UNUSED */
-  reg [MSG_W-1:0] rd_msg;
-
-  always @* begin
-    rd_msg = {MSG_W{1'b0}};
-    for (t = 0; t < SRC_N; t = t + 1) begin
-      if (rd_src == t[SRC_W-1:0]) begin
-        rd_msg = lnk_hom_rd_msg[t*MSG_W+:MSG_W];
-      end
-    end
-  end
-  /* verilator lint_on UNUSED */
-  wire [LINE_W-1:0] rd_msg_addr = rd_msg[AEG_MSG_ADDR_LSB+:LINE_W];
-  wire rd_msg_own = rd_msg[AEG_MSG_OPC_LSB+:AEG_OPC_W] == AEG_MSG_RD_OWN;
-  wire [RID_W-1:0] rd_msg_rid = rd_msg[AEG_MSG_RID_LSB+:RID_W];
-  wire [SRC_W-1:0] rd_msg_soc = rd_msg[AEG_MSG_SOC_LSB+:SRC_W];
-  wire [SRC_N-1:0] rd_msg_sset = rd_msg[AEG_MSG_SET_LSB+:SRC_N];
-
-  // prefer a tracker whose tag has no write ack outstanding
-  reg [TRK_W-1:0] rd_new_any;
-  reg [TRK_W-1:0] rd_new_idle;
-  reg rd_idle_any;
-
-  always @* begin
-    rd_new_any  = {TRK_W{1'b0}};
-    rd_new_idle = {TRK_W{1'b0}};
-    rd_idle_any = 1'b0;
-    for (t = RD_N - 1; t >= 0; t = t - 1) begin
-      if (!rd_live_q[t]) begin
-        rd_new_any = t[TRK_W-1:0];
-      end
-      if (!rd_live_q[t] && !tag_busy[t]) begin
-        rd_new_idle = t[TRK_W-1:0];
-        rd_idle_any = 1'b1;
-      end
-    end
-    rd_new = rd_idle_any ? rd_new_idle : rd_new_any;
-  end
-
-  // writeback arrival
-  wire wb_room;
-  wire wb_take;
-  wire [SRC_W-1:0] wb_src;
-  reg [WB_W-1:0] wb_new;
-  wire wb_new_wait;
-  wire [HLD_W-1:0] wb_new_pred;
-
-  assign wb_room = init_done & (|(~wb_live_q));
-
-  aeg_hom_arb #(
-      .N(SRC_N),
-      .W(SRC_W)
-  ) u_wb_src_arb (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .req  (lnk_hom_wb_valid & {SRC_N{wb_room}}),
-      .take (wb_take),
-      .taken(wb_src),
-      .any  (wb_take),
-      .idx  (wb_src)
-  );
-
-  /* verilator lint_off UNUSED */
-  reg [MSG_W-1:0] wb_msg;
-
-  always @* begin
-    wb_msg = {MSG_W{1'b0}};
-    for (t = 0; t < SRC_N; t = t + 1) begin
-      if (wb_src == t[SRC_W-1:0]) begin
-        wb_msg = lnk_hom_wb_msg[t*MSG_W+:MSG_W];
-      end
-    end
-  end
-  /* verilator lint_on UNUSED */
-  wire [LINE_W-1:0] wb_msg_addr = wb_msg[AEG_MSG_ADDR_LSB+:LINE_W];
-  wire [ RID_W-1:0] wb_msg_rid = wb_msg[AEG_MSG_RID_LSB+:RID_W];
-  wire [ SRC_W-1:0] wb_msg_soc = wb_msg[AEG_MSG_SOC_LSB+:SRC_W];
-
-  always @* begin
-    wb_new = {WB_W{1'b0}};
-    for (w = WB_N - 1; w >= 0; w = w - 1) begin
-      if (!wb_live_q[w]) begin
-        wb_new = w[WB_W-1:0];
-      end
-    end
-  end
-
-  // ready to the source granted
   genvar g;
   generate
-    for (g = 0; g < SRC_N; g = g + 1) begin : g_ready
-      assign hom_rd_ready[g] = rd_take & (rd_src == g);
-      assign hom_wb_ready[g] = wb_take & (wb_src == g);
+    for (g = 0; g < RD_N; g = g + 1) begin : g_rd_flat
+      assign rd_todo_flat[g*SRC_N+:SRC_N] = rd_todo_q[g];
+      assign rd_pend_flat[g*SRC_N+:SRC_N] = rd_pend_q[g];
+      assign rd_own[g] = rd_own_q[g];
+      assign rd_soc_flat[g*SRC_W+:SRC_W] = rd_soc_q[g];
+      assign rd_rid_flat[g*RID_W+:RID_W] = rd_rid_q[g];
+      assign rd_sset_flat[g*SRC_N+:SRC_N] = rd_sset_q[g];
+      assign rd_blt_flat[g*TRK_W+:TRK_W] = rd_blt_q[g];
+      assign rd_pres_flat[g*SRC_N+:SRC_N] = rd_pres_q[g];
+    end
+    for (g = 0; g < TRK_N; g = g + 1) begin : g_addr
+      assign trk_addr_flat[g*LINE_W+:LINE_W] = trk_addr_q[g];
     end
   endgenerate
 
+  // arrival
+  wire rd_take;
+  wire [TRK_W-1:0] rd_new;
+  wire rd_idle_any;
+  wire [LINE_W-1:0] rd_msg_addr;
+  wire rd_msg_own;
+  wire [RID_W-1:0] rd_msg_rid;
+  wire [SRC_W-1:0] rd_msg_soc;
+  wire [SRC_N-1:0] rd_msg_sset;
+  wire [TRK_W-1:0] blt_new;
+  wire blt_avail;
+  wire [HLD_N-1:0] rd_hit;
+  wire wb_take;
+  wire [WB_W-1:0] wb_new;
+  wire [LINE_W-1:0] wb_msg_addr;
+  wire [RID_W-1:0] wb_msg_rid;
+  wire [SRC_W-1:0] wb_msg_soc;
+  wire wb_new_wait;
+  wire [HLD_W-1:0] wb_new_pred;
+
+  aeg_hom_arv u_arv (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_done(init_done),
+      .lnk_hom_rd_valid(lnk_hom_rd_valid),
+      .hom_rd_ready(hom_rd_ready),
+      .lnk_hom_rd_msg(lnk_hom_rd_msg),
+      .lnk_hom_wb_valid(lnk_hom_wb_valid),
+      .hom_wb_ready(hom_wb_ready),
+      .lnk_hom_wb_msg(lnk_hom_wb_msg),
+      .rd_live(rd_live_q),
+      .tag_busy(tag_busy[RD_N-1:0]),
+      .blt_avail(blt_avail),
+      .wb_live(wb_live_q),
+      .rd_take(rd_take),
+      .rd_new(rd_new),
+      .rd_idle_any(rd_idle_any),
+      .rd_addr(rd_msg_addr),
+      .rd_own(rd_msg_own),
+      .rd_rid(rd_msg_rid),
+      .rd_soc(rd_msg_soc),
+      .rd_sset(rd_msg_sset),
+      .wb_take(wb_take),
+      .wb_new(wb_new),
+      .wb_addr(wb_msg_addr),
+      .wb_rid(wb_msg_rid),
+      .wb_soc(wb_msg_soc)
+  );
+
   // response input stage
-  reg in_valid_q;
-  reg [MSG_W-1:0] in_msg_q;
-  reg [SRC_W-1:0] in_src_q;
-  reg [DATA_W-1:0] in_data_q;
+  wire [SRC_W-1:0] in_src_q;
+  wire [DATA_W-1:0] in_data_q;
+  wire [TRK_W-1:0] in_hid;
+  wire [WB_W-1:0] in_wb;
+  wire [ST_W-1:0] in_st;
+  wire in_flg;
+  wire in_buf_busy;
+  wire in_snp_ok;
+  wire in_dirty;
+  wire in_ack;
+  wire in_wbd_ok;
+  // message kinds before their checks, read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire in_snp;
+  wire in_wbd;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign hom_in_ready = init_done;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_valid_q <= 1'b0;
-      in_msg_q   <= {MSG_W{1'b0}};
-      in_src_q   <= {SRC_W{1'b0}};
-    end else begin
-      in_valid_q <= lnk_hom_valid & hom_in_ready;
-      if (lnk_hom_valid & hom_in_ready) begin
-        in_msg_q <= lnk_hom_msg;
-        in_src_q <= lnk_hom_src;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (lnk_hom_valid & hom_in_ready) begin
-      in_data_q <= lnk_hom_data;
-    end
-  end
-
-  wire [AEG_OPC_W-1:0] in_opc = in_msg_q[AEG_MSG_OPC_LSB+:AEG_OPC_W];
-  wire [TRK_W-1:0] in_hid = in_msg_q[AEG_MSG_HID_LSB+:TRK_W];
-  wire [ST_W-1:0] in_st = in_msg_q[AEG_MSG_ST_LSB+:ST_W];
-  wire in_flg = in_msg_q[AEG_MSG_FLG];
-  wire [WB_W-1:0] in_wb = in_hid[WB_W-1:0];
-  wire in_is_rd = in_hid < WB_BASE;
-
-  // unexpected responses are dropped
-  wire in_snp = in_valid_q & ((in_opc == AEG_MSG_SNP_RSP) | (in_opc == AEG_MSG_SNP_DATA));
-  wire [SRC_N-1:0] in_pend = (in_hid < WB_BASE) ? rd_pend_q[in_hid] : {SRC_N{1'b0}};
-  wire in_snp_ok = in_snp & in_pend[in_src_q];
-  wire in_dirty = in_snp_ok & (in_opc == AEG_MSG_SNP_DATA);
-  wire in_ack = in_valid_q & (in_opc == AEG_MSG_COMP_ACK);
-  wire in_wbd = in_valid_q & (in_opc == AEG_MSG_WB_DATA);
-  wire in_wbd_ok = in_wbd & ~in_is_rd & wb_gsel_q[in_wb] & ~wb_data_q[in_wb];
+  aeg_hom_in u_in (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_done(init_done),
+      .lnk_hom_valid(lnk_hom_valid),
+      .hom_in_ready(hom_in_ready),
+      .lnk_hom_msg(lnk_hom_msg),
+      .lnk_hom_src(lnk_hom_src),
+      .lnk_hom_data(lnk_hom_data),
+      .rd_pend_flat(rd_pend_flat),
+      .wb_gsel(wb_gsel_q),
+      .wb_data(wb_data_q),
+      .in_src_q(in_src_q),
+      .in_data_q(in_data_q),
+      .in_hid(in_hid),
+      .in_wb(in_wb),
+      .in_st(in_st),
+      .in_flg(in_flg),
+      .in_buf_busy(in_buf_busy),
+      .in_snp(in_snp),
+      .in_snp_ok(in_snp_ok),
+      .in_dirty(in_dirty),
+      .in_ack(in_ack),
+      .in_wbd(in_wbd),
+      .in_wbd_ok(in_wbd_ok)
+  );
 
   // line buffer
   wire [DATA_W-1:0] buf_rdata;
   reg buf_write;
   reg [TRK_W-1:0] buf_waddr;
   reg [DATA_W-1:0] buf_wdata;
-
-  // the response stage owns the write port in a cycle where it carries a line
-  wire in_buf_busy = in_valid_q & ((in_opc == AEG_MSG_SNP_DATA) | (in_opc == AEG_MSG_WB_DATA));
 
   assign mem_rsp_ready = init_done & ~in_buf_busy;
 
@@ -367,105 +321,65 @@ module aeg_hom (
       .blt_ack_q(blt_ack_q)
   );
 
-  // serialization
+
+  // serialization and arrival stage
   wire ser_any;
   wire [TRK_W-1:0] ser_idx;
+  wire [SRC_N-1:0] ser_sset;
+  wire rd_byp;
   wire mem_byp_room;
+  wire ser_valid_q;
+  wire [LINE_W-1:0] ser_addr_q;
+  wire ser_own_q;
+  wire [SRC_W-1:0] ser_soc_q;
+  wire [RID_W-1:0] ser_rid_q;
+  wire [SRC_N-1:0] ser_sset_q;
+  wire stg_valid_q;
+  wire stg_byp_q;
+  wire [TRK_W-1:0] stg_trk_q;
+  wire [SRC_N-1:0] stg_sset_q;
+  wire [LINE_W-1:0] stg_addr_q;
+  wire stg_wait;
+  wire [HLD_W-1:0] stg_pred;
 
-  aeg_hom_arb #(
-      .N(RD_N),
-      .W(TRK_W)
-  ) u_ser_arb (
-      .clk  (clk),
+  aeg_hom_ser u_ser (
+      .clk(clk),
       .rst_n(rst_n),
-      .req  (rd_live_q & ~rd_wait_q & ~rd_ser_q),
-      .take (ser_any),
-      .taken(ser_idx),
-      .any  (ser_any),
-      .idx  (ser_idx)
+      .ser_req(rd_live_q & ~rd_wait_q & ~rd_ser_q),
+      .rd_addr_flat(trk_addr_flat[RD_N*LINE_W-1:0]),
+      .rd_own(rd_own),
+      .rd_soc_flat(rd_soc_flat),
+      .rd_rid_flat(rd_rid_flat),
+      .rd_sset_flat(rd_sset_flat),
+      .rd_take(rd_take),
+      .rd_new(rd_new),
+      .rd_idle_any(rd_idle_any),
+      .rd_addr(rd_msg_addr),
+      .rd_msg_own(rd_msg_own),
+      .rd_soc(rd_msg_soc),
+      .rd_rid(rd_msg_rid),
+      .rd_sset(rd_msg_sset),
+      .rd_hit(rd_hit),
+      .hld_release(hld_release),
+      .mem_byp_room(mem_byp_room),
+      .ser_any(ser_any),
+      .ser_idx(ser_idx),
+      .ser_sset(ser_sset),
+      .rd_byp(rd_byp),
+      .ser_valid_q(ser_valid_q),
+      .ser_addr_q(ser_addr_q),
+      .ser_own_q(ser_own_q),
+      .ser_soc_q(ser_soc_q),
+      .ser_rid_q(ser_rid_q),
+      .ser_sset_q(ser_sset_q),
+      .stg_valid_q(stg_valid_q),
+      .stg_byp_q(stg_byp_q),
+      .stg_trk_q(stg_trk_q),
+      .stg_sset_q(stg_sset_q),
+      .stg_addr_q(stg_addr_q),
+      .stg_wait(stg_wait),
+      .stg_pred(stg_pred)
   );
-
-  // a read to a free line owns it on arrival and goes straight to memory
-  wire rd_byp = rd_take & ~(|rd_hit) & rd_idle_any & mem_byp_room & ~ser_any;
-
-  wire [SRC_N-1:0] ser_sset = (ser_idx < WB_BASE) ? rd_sset_q[ser_idx] : {SRC_N{1'b0}};
-
-  reg ser_valid_q;
-  reg [LINE_W-1:0] ser_addr_q;
-  reg ser_own_q;
-  reg [SRC_W-1:0] ser_soc_q;
-  reg [RID_W-1:0] ser_rid_q;
-  reg [SRC_N-1:0] ser_sset_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ser_valid_q <= 1'b0;
-      ser_addr_q  <= {LINE_W{1'b0}};
-      ser_own_q   <= 1'b0;
-      ser_soc_q   <= {SRC_W{1'b0}};
-      ser_rid_q   <= {RID_W{1'b0}};
-      ser_sset_q  <= {SRC_N{1'b0}};
-    end else begin
-      ser_valid_q <= ser_any | rd_byp;
-      if (ser_any) begin
-        ser_addr_q <= trk_addr_q[ser_idx];
-        ser_own_q  <= (ser_idx < WB_BASE) ? rd_own_q[ser_idx] : 1'b0;
-        ser_soc_q  <= (ser_idx < WB_BASE) ? rd_soc_q[ser_idx] : {SRC_W{1'b0}};
-        ser_rid_q  <= (ser_idx < WB_BASE) ? rd_rid_q[ser_idx] : {RID_W{1'b0}};
-        ser_sset_q <= ser_sset;
-      end else if (rd_take) begin
-        ser_addr_q <= rd_msg_addr;
-        ser_own_q  <= rd_msg_own;
-        ser_soc_q  <= rd_msg_soc;
-        ser_rid_q  <= rd_msg_rid;
-        ser_sset_q <= rd_msg_sset;
-      end
-    end
-  end
-
-  // arrival stage
-  // the table search result is kept per entry and reduced one cycle later,
-  // so a new tracker waits for that cycle unless it owned its line at once
-  reg stg_valid_q;
-  reg stg_byp_q;
-  reg [TRK_W-1:0] stg_trk_q;
-  reg [HLD_N-1:0] stg_hit_q;
-  reg [SRC_N-1:0] stg_sset_q;
-  reg [LINE_W-1:0] stg_addr_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stg_valid_q <= 1'b0;
-      stg_byp_q   <= 1'b0;
-      stg_trk_q   <= {TRK_W{1'b0}};
-      stg_hit_q   <= {HLD_N{1'b0}};
-      stg_sset_q  <= {SRC_N{1'b0}};
-      stg_addr_q  <= {LINE_W{1'b0}};
-    end else begin
-      stg_valid_q <= rd_take;
-      stg_byp_q   <= rd_byp;
-      if (rd_take) begin
-        stg_trk_q  <= rd_new;
-        stg_hit_q  <= rd_hit;
-        stg_sset_q <= rd_msg_sset;
-        stg_addr_q <= rd_msg_addr;
-      end
-    end
-  end
-
-  // predecessor of the staged read
-  wire stg_wait = stg_valid_q & (|(stg_hit_q & ~hld_release));
-  reg [HLD_W-1:0] stg_pred;
-  integer h;
-
-  always @* begin
-    stg_pred = {HLD_W{1'b0}};
-    for (h = 0; h < HLD_N; h = h + 1) begin
-      if (stg_hit_q[h]) begin
-        stg_pred = stg_pred | h[HLD_W-1:0];
-      end
-    end
-  end
 
   // observation points, read by the testbench only
   /* verilator lint_off UNUSED */
@@ -479,15 +393,6 @@ module aeg_hom (
 
   // snoop and completion messages
   reg [RD_N-1:0] cmp_cand;
-  wire [RD_N*SRC_N-1:0] rd_todo_flat;
-  wire [RD_N-1:0] rd_own;
-  wire [RD_N*SRC_W-1:0] rd_soc_flat;
-  wire [RD_N*RID_W-1:0] rd_rid_flat;
-  wire [RD_N*TRK_W-1:0] rd_blt_flat;
-  wire [RD_N*SRC_N-1:0] rd_pres_flat;
-  wire [WB_N*RID_W-1:0] wb_rid_flat;
-  wire [WB_N*SRC_W-1:0] wb_soc_flat;
-  wire [TRK_N*LINE_W-1:0] trk_addr_flat;
   wire snp_load;
   wire [TRK_W-1:0] snp_trk;
   wire [SRC_W-1:0] snp_dst;
@@ -504,24 +409,6 @@ module aeg_hom (
       cmp_cand[t] = rd_ser_q[t] & ~(|rd_todo_q[t]) & ~(|rd_pend_q[t]) & rd_mret_q[t] & ~rd_csel_q[t];
     end
   end
-
-  generate
-    for (g = 0; g < RD_N; g = g + 1) begin : g_rd_flat
-      assign rd_todo_flat[g*SRC_N+:SRC_N] = rd_todo_q[g];
-      assign rd_own[g] = rd_own_q[g];
-      assign rd_soc_flat[g*SRC_W+:SRC_W] = rd_soc_q[g];
-      assign rd_rid_flat[g*RID_W+:RID_W] = rd_rid_q[g];
-      assign rd_blt_flat[g*TRK_W+:TRK_W] = rd_blt_q[g];
-      assign rd_pres_flat[g*SRC_N+:SRC_N] = rd_pres_q[g];
-    end
-    for (g = 0; g < WB_N; g = g + 1) begin : g_wb_flat
-      assign wb_rid_flat[g*RID_W+:RID_W] = wb_rid_q[g];
-      assign wb_soc_flat[g*SRC_W+:SRC_W] = wb_soc_q[g];
-    end
-    for (g = 0; g < TRK_N; g = g + 1) begin : g_addr
-      assign trk_addr_flat[g*LINE_W+:LINE_W] = trk_addr_q[g];
-    end
-  endgenerate
 
   aeg_hom_msg u_msg (
       .clk(clk),
@@ -622,7 +509,6 @@ module aeg_hom (
     end
   end
 
-  assign wb_done = wb_live_q & wb_data_q & (wb_cancel_q | wb_wack_q);
 
   // read tracker state
   always @(posedge clk or negedge rst_n) begin
@@ -753,62 +639,43 @@ module aeg_hom (
     end
     if (wb_take) begin
       trk_addr_q[{WB_TOP, wb_new}] <= wb_msg_addr;
-      wb_rid_q[wb_new] <= wb_msg_rid;
-      wb_soc_q[wb_new] <= wb_msg_soc;
     end
   end
 
   // writeback tracker state
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wb_live_q   <= {WB_N{1'b0}};
-      wb_wait_q   <= {WB_N{1'b0}};
-      wb_gsel_q   <= {WB_N{1'b0}};
-      wb_data_q   <= {WB_N{1'b0}};
-      wb_cancel_q <= {WB_N{1'b0}};
-      wb_wsel_q   <= {WB_N{1'b0}};
-      wb_wack_q   <= {WB_N{1'b0}};
-      for (w = 0; w < WB_N; w = w + 1) begin
-        wb_pred_q[w] <= {HLD_W{1'b0}};
-      end
-    end else begin
-      for (w = 0; w < WB_N; w = w + 1) begin
-        if (wb_done[w]) begin
-          wb_live_q[w]   <= 1'b0;
-          wb_gsel_q[w]   <= 1'b0;
-          wb_data_q[w]   <= 1'b0;
-          wb_cancel_q[w] <= 1'b0;
-          wb_wsel_q[w]   <= 1'b0;
-          wb_wack_q[w]   <= 1'b0;
-        end
-        if (wb_wait_q[w] & hld_release_all[wb_pred_q[w]]) begin
-          wb_wait_q[w] <= 1'b0;
-        end
-      end
-      if (wb_take) begin
-        wb_live_q[wb_new] <= 1'b1;
-        wb_wait_q[wb_new] <= wb_new_wait;
-        wb_pred_q[wb_new] <= wb_new_pred;
-      end
-      if (go_load) begin
-        wb_gsel_q[go_wb] <= 1'b1;
-      end
-      if (in_wbd_ok) begin
-        wb_data_q[in_wb]   <= 1'b1;
-        wb_cancel_q[in_wb] <= in_flg;
-      end
-      if (wf_issue & (wr_trk >= WB_BASE)) begin
-        wb_wsel_q[wr_trk[WB_W-1:0]] <= 1'b1;
-      end
-      if (mrsp_wr & (mem_rsp_tag >= WB_BASE) & wb_live_q[mem_rsp_tag[WB_W-1:0]]) begin
-        wb_wack_q[mem_rsp_tag[WB_W-1:0]] <= 1'b1;
-      end
-    end
-  end
+  aeg_hom_wbt u_wbt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wb_take(wb_take),
+      .wb_new(wb_new),
+      .wb_new_wait(wb_new_wait),
+      .wb_new_pred(wb_new_pred),
+      .wb_rid(wb_msg_rid),
+      .wb_soc(wb_msg_soc),
+      .hld_release(hld_release),
+      .go_load(go_load),
+      .go_wb(go_wb),
+      .data_valid(in_wbd_ok),
+      .data_wb(in_wb),
+      .data_cancel(in_flg),
+      .wsel_valid(wf_issue & (wr_trk >= WB_BASE)),
+      .wsel_wb(wr_trk[WB_W-1:0]),
+      .wack_valid(mrsp_wr & (mem_rsp_tag >= WB_BASE)),
+      .wack_wb(mem_rsp_tag[WB_W-1:0]),
+      .wb_live_q(wb_live_q),
+      .wb_wait_q(wb_wait_q),
+      .wb_gsel_q(wb_gsel_q),
+      .wb_data_q(wb_data_q),
+      .wb_cancel_q(wb_cancel_q),
+      .wb_wsel_q(wb_wsel_q),
+      .wb_done(wb_done),
+      .wb_rid_flat(wb_rid_flat),
+      .wb_soc_flat(wb_soc_flat)
+  );
 
   // unexpected messages
   assign hom_err_valid = 1'b0;
-  assign hom_err_code = 4'd0;
-  assign hom_err_info = 32'd0;
+  assign hom_err_code  = 4'd0;
+  assign hom_err_info  = 32'd0;
 
 endmodule

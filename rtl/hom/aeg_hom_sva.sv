@@ -59,8 +59,7 @@ module aeg_hom_sva (
     input logic ser_any,
     input logic stg_valid_q,
     input logic stg_byp_q,
-    input logic [5:0] stg_trk_q,
-    input logic [79:0] stg_hit_q
+    input logic [5:0] stg_trk_q
 );
 
   localparam RD_N = 48;
@@ -190,7 +189,7 @@ module aeg_hom_sva (
 
   // arrival stage
   a_byp_line_free :
-  assert property (@(posedge clk) disable iff (!rst_n) stg_valid_q && stg_byp_q |-> stg_hit_q == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) stg_valid_q && stg_byp_q |-> u_ser.stg_hit_q == '0);
 
   a_byp_mem_req :
   assert property (@(posedge clk) disable iff (!rst_n)

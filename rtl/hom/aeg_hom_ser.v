@@ -1,0 +1,165 @@
+module aeg_hom_ser (
+    input wire clk,
+    input wire rst_n,
+
+    // read trackers free to take their line, tracker t in each field's slice t
+    input wire [47:0] ser_req,
+    input wire [48*42-1:0] rd_addr_flat,
+    input wire [47:0] rd_own,
+    input wire [48*2-1:0] rd_soc_flat,
+    input wire [48*7-1:0] rd_rid_flat,
+    input wire [48*4-1:0] rd_sset_flat,
+
+    // read taken this cycle
+    input wire rd_take,
+    input wire [5:0] rd_new,
+    input wire rd_idle_any,
+    input wire [41:0] rd_addr,
+    input wire rd_msg_own,
+    input wire [1:0] rd_soc,
+    input wire [6:0] rd_rid,
+    input wire [3:0] rd_sset,
+    input wire [79:0] rd_hit,
+    input wire [79:0] hld_release,
+    input wire mem_byp_room,
+
+    // line owner chosen
+    output wire ser_any,
+    output wire [5:0] ser_idx,
+    output wire [3:0] ser_sset,
+    output wire rd_byp,
+
+    // serialized request
+    output reg ser_valid_q,
+    output reg [41:0] ser_addr_q,
+    output reg ser_own_q,
+    output reg [1:0] ser_soc_q,
+    output reg [6:0] ser_rid_q,
+    output reg [3:0] ser_sset_q,
+
+    // arrival stage
+    output reg stg_valid_q,
+    output reg stg_byp_q,
+    output reg [5:0] stg_trk_q,
+    output reg [3:0] stg_sset_q,
+    output reg [41:0] stg_addr_q,
+    output wire stg_wait,
+    output reg [6:0] stg_pred
+);
+
+  // shared constants, most of them unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "aeg_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam RD_N = AEG_HOM_RD_N;
+  localparam TRK_W = AEG_HOM_W;
+  localparam HLD_W = 7;
+  localparam HLD_N = AEG_BLT_N + AEG_HOM_WB_N;
+  localparam SRC_N = AEG_SOCKS;
+  localparam SRC_W = AEG_SOCK_W;
+  localparam LINE_W = AEG_LINE_W;
+  localparam RID_W = AEG_RQT_W;
+  localparam [TRK_W-1:0] WB_BASE = RD_N;
+
+  // unpacked views
+  wire [LINE_W-1:0] rd_addr_of[0:RD_N-1];
+  wire [ SRC_W-1:0] rd_soc_of [0:RD_N-1];
+  wire [ RID_W-1:0] rd_rid_of [0:RD_N-1];
+  wire [ SRC_N-1:0] rd_sset_of[0:RD_N-1];
+
+  genvar g;
+  generate
+    for (g = 0; g < RD_N; g = g + 1) begin : g_rd
+      assign rd_addr_of[g] = rd_addr_flat[g*LINE_W+:LINE_W];
+      assign rd_soc_of[g]  = rd_soc_flat[g*SRC_W+:SRC_W];
+      assign rd_rid_of[g]  = rd_rid_flat[g*RID_W+:RID_W];
+      assign rd_sset_of[g] = rd_sset_flat[g*SRC_N+:SRC_N];
+    end
+  endgenerate
+
+  // serialization
+  aeg_hom_arb #(
+      .N(RD_N),
+      .W(TRK_W)
+  ) u_ser_arb (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (ser_req),
+      .take (ser_any),
+      .taken(ser_idx),
+      .any  (ser_any),
+      .idx  (ser_idx)
+  );
+
+  // a read to a free line owns it on arrival and goes straight to memory
+  assign rd_byp   = rd_take & ~(|rd_hit) & rd_idle_any & mem_byp_room & ~ser_any;
+
+  assign ser_sset = (ser_idx < WB_BASE) ? rd_sset_of[ser_idx] : {SRC_N{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ser_valid_q <= 1'b0;
+      ser_addr_q  <= {LINE_W{1'b0}};
+      ser_own_q   <= 1'b0;
+      ser_soc_q   <= {SRC_W{1'b0}};
+      ser_rid_q   <= {RID_W{1'b0}};
+      ser_sset_q  <= {SRC_N{1'b0}};
+    end else begin
+      ser_valid_q <= ser_any | rd_byp;
+      if (ser_any) begin
+        ser_addr_q <= (ser_idx < WB_BASE) ? rd_addr_of[ser_idx] : {LINE_W{1'b0}};
+        ser_own_q  <= (ser_idx < WB_BASE) ? rd_own[ser_idx] : 1'b0;
+        ser_soc_q  <= (ser_idx < WB_BASE) ? rd_soc_of[ser_idx] : {SRC_W{1'b0}};
+        ser_rid_q  <= (ser_idx < WB_BASE) ? rd_rid_of[ser_idx] : {RID_W{1'b0}};
+        ser_sset_q <= ser_sset;
+      end else if (rd_take) begin
+        ser_addr_q <= rd_addr;
+        ser_own_q  <= rd_msg_own;
+        ser_soc_q  <= rd_soc;
+        ser_rid_q  <= rd_rid;
+        ser_sset_q <= rd_sset;
+      end
+    end
+  end
+
+  // arrival stage
+  // the table search result is kept per entry and reduced one cycle later,
+  // so a new tracker waits for that cycle unless it owned its line at once
+  reg [HLD_N-1:0] stg_hit_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stg_valid_q <= 1'b0;
+      stg_byp_q   <= 1'b0;
+      stg_trk_q   <= {TRK_W{1'b0}};
+      stg_hit_q   <= {HLD_N{1'b0}};
+      stg_sset_q  <= {SRC_N{1'b0}};
+      stg_addr_q  <= {LINE_W{1'b0}};
+    end else begin
+      stg_valid_q <= rd_take;
+      stg_byp_q   <= rd_byp;
+      if (rd_take) begin
+        stg_trk_q  <= rd_new;
+        stg_hit_q  <= rd_hit;
+        stg_sset_q <= rd_sset;
+        stg_addr_q <= rd_addr;
+      end
+    end
+  end
+
+  // predecessor of the staged read
+  integer h;
+
+  assign stg_wait = stg_valid_q & (|(stg_hit_q & ~hld_release));
+
+  always @* begin
+    stg_pred = {HLD_W{1'b0}};
+    for (h = 0; h < HLD_N; h = h + 1) begin
+      if (stg_hit_q[h]) begin
+        stg_pred = stg_pred | h[HLD_W-1:0];
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,123 @@
+module aeg_hom_wbt (
+    input wire clk,
+    input wire rst_n,
+
+    // writeback taken
+    input wire wb_take,
+    input wire [3:0] wb_new,
+    input wire wb_new_wait,
+    input wire [6:0] wb_new_pred,
+    input wire [6:0] wb_rid,
+    input wire [1:0] wb_soc,
+
+    // tracker events
+    input wire [79:0] hld_release,
+    input wire go_load,
+    input wire [3:0] go_wb,
+    input wire data_valid,
+    input wire [3:0] data_wb,
+    input wire data_cancel,
+    input wire wsel_valid,
+    input wire [3:0] wsel_wb,
+    input wire wack_valid,
+    input wire [3:0] wack_wb,
+
+    // state
+    output reg [15:0] wb_live_q,
+    output reg [15:0] wb_wait_q,
+    output reg [15:0] wb_gsel_q,
+    output reg [15:0] wb_data_q,
+    output reg [15:0] wb_cancel_q,
+    output reg [15:0] wb_wsel_q,
+    output wire [15:0] wb_done,
+    output wire [16*7-1:0] wb_rid_flat,
+    output wire [16*2-1:0] wb_soc_flat
+);
+
+  // shared constants, most of them unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "aeg_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam WB_N = AEG_HOM_WB_N;
+  localparam HLD_W = 7;
+  localparam HLD_N = AEG_BLT_N + AEG_HOM_WB_N;
+  localparam SRC_W = AEG_SOCK_W;
+  localparam RID_W = AEG_RQT_W;
+
+  reg [WB_N-1:0] wb_wack_q;
+  reg [HLD_W-1:0] wb_pred_q[0:WB_N-1];
+  reg [RID_W-1:0] wb_rid_q[0:WB_N-1];
+  reg [SRC_W-1:0] wb_soc_q[0:WB_N-1];
+
+  wire [(1<<HLD_W)-1:0] hld_release_all = {{((1 << HLD_W) - HLD_N) {1'b0}}, hld_release};
+
+  integer w;
+
+  genvar g;
+  generate
+    for (g = 0; g < WB_N; g = g + 1) begin : g_wb_flat
+      assign wb_rid_flat[g*RID_W+:RID_W] = wb_rid_q[g];
+      assign wb_soc_flat[g*SRC_W+:SRC_W] = wb_soc_q[g];
+    end
+  endgenerate
+
+  assign wb_done = wb_live_q & wb_data_q & (wb_cancel_q | wb_wack_q);
+
+  // tracker state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_live_q   <= {WB_N{1'b0}};
+      wb_wait_q   <= {WB_N{1'b0}};
+      wb_gsel_q   <= {WB_N{1'b0}};
+      wb_data_q   <= {WB_N{1'b0}};
+      wb_cancel_q <= {WB_N{1'b0}};
+      wb_wsel_q   <= {WB_N{1'b0}};
+      wb_wack_q   <= {WB_N{1'b0}};
+      for (w = 0; w < WB_N; w = w + 1) begin
+        wb_pred_q[w] <= {HLD_W{1'b0}};
+      end
+    end else begin
+      for (w = 0; w < WB_N; w = w + 1) begin
+        if (wb_done[w]) begin
+          wb_live_q[w]   <= 1'b0;
+          wb_gsel_q[w]   <= 1'b0;
+          wb_data_q[w]   <= 1'b0;
+          wb_cancel_q[w] <= 1'b0;
+          wb_wsel_q[w]   <= 1'b0;
+          wb_wack_q[w]   <= 1'b0;
+        end
+        if (wb_wait_q[w] & hld_release_all[wb_pred_q[w]]) begin
+          wb_wait_q[w] <= 1'b0;
+        end
+      end
+      if (wb_take) begin
+        wb_live_q[wb_new] <= 1'b1;
+        wb_wait_q[wb_new] <= wb_new_wait;
+        wb_pred_q[wb_new] <= wb_new_pred;
+      end
+      if (go_load) begin
+        wb_gsel_q[go_wb] <= 1'b1;
+      end
+      if (data_valid) begin
+        wb_data_q[data_wb]   <= 1'b1;
+        wb_cancel_q[data_wb] <= data_cancel;
+      end
+      if (wsel_valid) begin
+        wb_wsel_q[wsel_wb] <= 1'b1;
+      end
+      if (wack_valid & wb_live_q[wack_wb]) begin
+        wb_wack_q[wack_wb] <= 1'b1;
+      end
+    end
+  end
+
+  // tracker fields
+  always @(posedge clk) begin
+    if (wb_take) begin
+      wb_rid_q[wb_new] <= wb_rid;
+      wb_soc_q[wb_new] <= wb_soc;
+    end
+  end
+
+endmodule
