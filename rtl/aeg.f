@@ -16,7 +16,6 @@ rtl/rqt/aeg_rqt_ops.v
 rtl/rqt/aeg_rqt_trk.v
 rtl/rqt/aeg_rqt_tx.v
 rtl/hom/aeg_hom.v
-rtl/hom/aeg_hom_arb.v
 rtl/hom/aeg_hom_arv.v
 rtl/hom/aeg_hom_blt.v
 rtl/hom/aeg_hom_in.v

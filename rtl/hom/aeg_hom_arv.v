@@ -59,17 +59,22 @@ module aeg_hom_arv (
 
   assign rd_room = init_done & (|(~rd_live)) & blt_avail;
 
-  aeg_hom_arb #(
+  // only the index of the pick is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SRC_N-1:0] rd_src_onehot;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  aeg_rr_pick #(
       .N(SRC_N),
       .W(SRC_W)
   ) u_rd_src_arb (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .req  (lnk_hom_rd_valid & {SRC_N{rd_room}}),
-      .take (rd_take),
-      .taken(rd_src),
-      .any  (rd_take),
-      .idx  (rd_src)
+      .req(lnk_hom_rd_valid & {SRC_N{rd_room}}),
+      .advance(1'b1),
+      .any(rd_take),
+      .idx(rd_src),
+      .onehot(rd_src_onehot)
   );
 
   // the replay flag needs nothing at the home
@@ -117,17 +122,22 @@ module aeg_hom_arv (
 
   assign wb_room = init_done & (|(~wb_live));
 
-  aeg_hom_arb #(
+  // only the index of the pick is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SRC_N-1:0] wb_src_onehot;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  aeg_rr_pick #(
       .N(SRC_N),
       .W(SRC_W)
   ) u_wb_src_arb (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .req  (lnk_hom_wb_valid & {SRC_N{wb_room}}),
-      .take (wb_take),
-      .taken(wb_src),
-      .any  (wb_take),
-      .idx  (wb_src)
+      .req(lnk_hom_wb_valid & {SRC_N{wb_room}}),
+      .advance(1'b1),
+      .any(wb_take),
+      .idx(wb_src),
+      .onehot(wb_src_onehot)
   );
 
   /* verilator lint_off UNUSED */

@@ -85,17 +85,22 @@ module aeg_hom_mem (
   wire wr_any;
   wire wf_want;
 
-  aeg_hom_arb #(
+  // only the index of the pick is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TRK_N-1:0] wr_onehot;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  aeg_rr_pick #(
       .N(TRK_N),
       .W(TRK_W)
   ) u_wr_arb (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .req  (wr_cand),
-      .take (wf_issue),
-      .taken(wr_trk),
-      .any  (wr_any),
-      .idx  (wr_trk)
+      .req(wr_cand),
+      .advance(wf_issue),
+      .any(wr_any),
+      .idx(wr_trk),
+      .onehot(wr_onehot)
   );
 
   // one read port for completions and memory writes, taken in turn
@@ -161,17 +166,22 @@ module aeg_hom_mem (
     end
   end
 
-  aeg_hom_arb #(
+  // only the index of the pick is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TRK_N-1:0] mem_onehot;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  aeg_rr_pick #(
       .N(TRK_N),
       .W(TRK_W)
   ) u_mem_arb (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .req  (mreq_cand),
-      .take (mreq_load),
-      .taken(mreq_trk),
-      .any  (mreq_any),
-      .idx  (mreq_trk)
+      .req(mreq_cand),
+      .advance(req_free),
+      .any(mreq_any),
+      .idx(mreq_trk),
+      .onehot(mem_onehot)
   );
 
   reg [LINE_W-1:0] mreq_addr;

@@ -124,17 +124,22 @@ module aeg_hom_msg (
     end
   end
 
-  aeg_hom_arb #(
+  // only the index of the pick is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RD_N-1:0] snp_onehot;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  aeg_rr_pick #(
       .N(RD_N),
       .W(TRK_W)
   ) u_snp_arb (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .req  (snp_cand),
-      .take (snp_load),
-      .taken(snp_trk),
-      .any  (snp_any),
-      .idx  (snp_trk)
+      .req(snp_cand),
+      .advance(snp_free),
+      .any(snp_any),
+      .idx(snp_trk),
+      .onehot(snp_onehot)
   );
 
   always @* begin
@@ -185,30 +190,40 @@ module aeg_hom_msg (
   wire rsp_fire = rsp_valid_q & lnk_hom_rsp_ready;
   wire rsp_idle = (~rsp_valid_q | lnk_hom_rsp_ready) & ~cf_q;
 
-  aeg_hom_arb #(
+  // only the index of the pick is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RD_N-1:0] cmp_onehot;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  aeg_rr_pick #(
       .N(RD_N),
       .W(TRK_W)
   ) u_cmp_arb (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .req  (cmp_cand),
-      .take (cf_issue),
-      .taken(cmp_trk),
-      .any  (cmp_any),
-      .idx  (cmp_trk)
+      .req(cmp_cand),
+      .advance(cf_issue),
+      .any(cmp_any),
+      .idx(cmp_trk),
+      .onehot(cmp_onehot)
   );
 
-  aeg_hom_arb #(
+  // only the index of the pick is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WB_N-1:0] go_onehot;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  aeg_rr_pick #(
       .N(WB_N),
       .W(WB_W)
   ) u_go_arb (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .req  (go_cand),
-      .take (go_load),
-      .taken(go_wb),
-      .any  (go_any),
-      .idx  (go_wb)
+      .req(go_cand),
+      .advance(go_load),
+      .any(go_any),
+      .idx(go_wb),
+      .onehot(go_onehot)
   );
 
   assign go_load = rsp_idle & go_any & (~cmp_any | rsp_go_first_q);

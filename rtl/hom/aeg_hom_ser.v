@@ -79,17 +79,22 @@ module aeg_hom_ser (
   endgenerate
 
   // serialization
-  aeg_hom_arb #(
+  // only the index of the pick is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RD_N-1:0] ser_onehot;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  aeg_rr_pick #(
       .N(RD_N),
       .W(TRK_W)
   ) u_ser_arb (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .req  (ser_req),
-      .take (ser_any),
-      .taken(ser_idx),
-      .any  (ser_any),
-      .idx  (ser_idx)
+      .req(ser_req),
+      .advance(1'b1),
+      .any(ser_any),
+      .idx(ser_idx),
+      .onehot(ser_onehot)
   );
 
   // a read to a free line owns it on arrival and goes straight to memory

@@ -162,30 +162,25 @@ module aeg_snp (
   end
 
   // home round robin
-  reg [AEG_SOCK_W-1:0] home_last_q;
-  reg [AEG_SOCKS-1:0] home_grant;
-  reg [AEG_SOCK_W-1:0] home_sel;
-  reg [AEG_SOCK_W-1:0] home_probe;
-  reg home_found;
-  always @(*) begin : b_home
-    integer i;
-    home_grant = {AEG_SOCKS{1'b0}};
-    home_sel   = {AEG_SOCK_W{1'b0}};
-    home_found = 1'b0;
-    for (i = 1; i <= AEG_SOCKS; i = i + 1) begin
-      home_probe = home_last_q + i[AEG_SOCK_W-1:0];
-      if (!home_found && lnk_snp_valid[home_probe]) begin
-        home_found = 1'b1;
-        home_sel   = home_probe;
-      end
-    end
-    if (home_found) begin
-      home_grant[home_sel] = 1'b1;
-    end
-  end
+  wire home_found;
+  wire [AEG_SOCK_W-1:0] home_sel;
+  wire [AEG_SOCKS-1:0] home_grant;
 
   wire accept_en = rfa_init_done & alloc_any;
   wire accept = accept_en & home_found;
+
+  aeg_rr_pick #(
+      .N(AEG_SOCKS),
+      .W(AEG_SOCK_W)
+  ) u_home_rr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(lnk_snp_valid),
+      .advance(accept_en),
+      .any(home_found),
+      .idx(home_sel),
+      .onehot(home_grant)
+  );
   /* verilator lint_off UNUSEDSIGNAL */
   // only opc, addr, hid and soc of a snoop message are used
   reg [AEG_MSG_W-1:0] in_msg;
@@ -201,14 +196,6 @@ module aeg_snp (
   end
 
   assign snp_in_ready = {AEG_SOCKS{accept_en}} & home_grant;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      home_last_q <= {AEG_SOCK_W{1'b0}};
-    end else if (accept) begin
-      home_last_q <= home_sel;
-    end
-  end
 
   // op issue queue
   wire op_q_valid;
@@ -475,12 +462,7 @@ module aeg_snp (
   // read by the bound checker only
   wire [QCNT_W-1:0] rsp_q_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg out_valid_q;
-  reg [AEG_SNP_W-1:0] out_id_q;
-  reg [AEG_MSG_W-1:0] out_msg_q;
-  reg [AEG_SOCK_W-1:0] out_dst_q;
-  wire out_fire = out_valid_q & lnk_snp_rsp_ready;
-  wire out_load = rsp_q_valid & (~out_valid_q | lnk_snp_rsp_ready);
+  wire out_push;
 
   aeg_snp_idq #(
       .DEPTH (AEG_SNP_N),
@@ -491,15 +473,38 @@ module aeg_snp (
       .rst_n(rst_n),
       .push(rqt_wbq_valid),
       .push_id(rqt_wbq_id),
-      .pop(out_load),
+      .pop(out_push),
       .head_valid(rsp_q_valid),
       .head_id(rsp_q_id),
       .count(rsp_q_count)
   );
 
+  // response skid
+  // two slots taken in turn, so the late lnk_snp_rsp_ready moves only the
+  // read slot, the count, the release register and the line buffer read of
+  // the next head, and the queue sees a ready from registers
+  reg [1:0] out_count_q;
+  reg out_wr_q;
+  reg out_rd_q;
+  reg [1:0] out_dirty_q;
+  reg [AEG_SNP_W-1:0] out_slot_id_q[0:1];
+  reg [AEG_MSG_W-1:0] out_msg_q[0:1];
+  reg [AEG_SOCK_W-1:0] out_dst_q[0:1];
+  reg free_valid_q;
+  reg [AEG_SNP_W-1:0] free_id_q;
+
+  wire out_valid = out_count_q != 2'd0;
+  wire out_full = out_count_q[1];
+  wire out_fire = out_valid & lnk_snp_rsp_ready;
+  wire [AEG_SNP_W-1:0] out_id = out_slot_id_q[out_rd_q];
+  assign out_push = rsp_q_valid & ~out_full;
+
+  // the head keeps the line buffer output, so the next head is read only as
+  // the current one leaves
   wire out_dirty = (found_rows[rsp_q_id*2+:2] == AEG_ST_M);
-  assign line_read  = out_load & out_dirty;
-  assign line_raddr = rsp_q_id;
+  wire next_dirty = out_full ? out_dirty_q[~out_rd_q] : out_push & out_dirty;
+  assign line_read  = out_valid ? lnk_snp_rsp_ready & next_dirty : out_push & out_dirty;
+  assign line_raddr = out_full ? out_slot_id_q[~out_rd_q] : rsp_q_id;
 
   reg [AEG_MSG_W-1:0] out_msg_next;
   always @(*) begin
@@ -514,25 +519,37 @@ module aeg_snp (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid_q <= 1'b0;
-    end else if (out_load) begin
-      out_valid_q <= 1'b1;
-    end else if (lnk_snp_rsp_ready) begin
-      out_valid_q <= 1'b0;
+      out_count_q  <= 2'd0;
+      out_wr_q     <= 1'b0;
+      out_rd_q     <= 1'b0;
+      out_dirty_q  <= 2'b00;
+      free_valid_q <= 1'b0;
+      free_id_q    <= {AEG_SNP_W{1'b0}};
+    end else begin
+      out_count_q  <= out_count_q + {1'b0, out_push} - {1'b0, out_fire};
+      free_valid_q <= out_fire;
+      if (out_fire) begin
+        out_rd_q  <= ~out_rd_q;
+        free_id_q <= out_id;
+      end
+      if (out_push) begin
+        out_wr_q <= ~out_wr_q;
+        out_dirty_q[out_wr_q] <= out_dirty;
+      end
     end
   end
 
   always @(posedge clk) begin
-    if (out_load) begin
-      out_id_q  <= rsp_q_id;
-      out_msg_q <= out_msg_next;
-      out_dst_q <= home_rows[rsp_q_id*AEG_SOCK_W+:AEG_SOCK_W];
+    if (out_push) begin
+      out_slot_id_q[out_wr_q] <= rsp_q_id;
+      out_msg_q[out_wr_q] <= out_msg_next;
+      out_dst_q[out_wr_q] <= home_rows[rsp_q_id*AEG_SOCK_W+:AEG_SOCK_W];
     end
   end
 
-  assign snp_rsp_valid = out_valid_q;
-  assign snp_rsp_msg   = out_msg_q;
-  assign snp_rsp_dst   = out_dst_q;
+  assign snp_rsp_valid = out_valid;
+  assign snp_rsp_msg   = out_msg_q[out_rd_q];
+  assign snp_rsp_dst   = out_dst_q[out_rd_q];
 
   // tracker state
   wire [AEG_OPC_W-1:0] in_opc = in_msg[AEG_MSG_OPC_LSB+:AEG_OPC_W];
@@ -561,7 +578,7 @@ module aeg_snp (
           trk_state_q[i] <= TRK_WBQ;
         end else if (rqt_wbq_valid && rqt_wbq_id == i[AEG_SNP_W-1:0]) begin
           trk_state_q[i] <= TRK_RSP;
-        end else if (out_fire && out_id_q == i[AEG_SNP_W-1:0]) begin
+        end else if (free_valid_q && free_id_q == i[AEG_SNP_W-1:0]) begin
           trk_state_q[i] <= TRK_FREE;
         end
       end

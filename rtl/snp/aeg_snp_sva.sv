@@ -47,7 +47,12 @@ module aeg_snp_sva (
     input logic wbq_hit_write,
     input logic rsp_snoop,
     input logic rsp_dirty,
-    input logic [5:0] out_id_q,
+    input logic [5:0] out_id,
+    input logic [1:0] out_count_q,
+    input logic out_push,
+    input logic line_read,
+    input logic free_valid_q,
+    input logic [5:0] free_id_q,
     input logic [2:0] trk_state_q[0:47],
     input logic [1:0] trk_found_q[0:47],
     input logic [6:0] op_q_count,
@@ -156,7 +161,7 @@ module aeg_snp_sva (
 
   a_out_state :
   assert property (@(posedge clk) disable iff (!rst_n)
-      snp_rsp_valid |-> trk_state_q[out_id_q] == TRK_RSP);
+      snp_rsp_valid |-> trk_state_q[out_id] == TRK_RSP);
 
   // at most one dirty source per snoop
   a_one_dirty :
@@ -165,6 +170,30 @@ module aeg_snp_sva (
 
   a_line_write_one :
   assert property (@(posedge clk) disable iff (!rst_n) !(wbq_hit_write && rsp_snoop && rsp_dirty));
+
+  // response skid
+  a_skid_count :
+  assert property (@(posedge clk) disable iff (!rst_n) out_count_q <= 2'd2);
+
+  a_skid_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_count_q < 2'd2);
+
+  a_skid_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) snp_rsp_valid == (out_count_q != 2'd0));
+
+  a_skid_line_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snp_rsp_valid && !lnk_snp_rsp_ready |-> !line_read);
+
+  a_skid_free_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_valid_q |-> trk_state_q[free_id_q] == TRK_RSP);
+
+  a_skid_free_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snp_rsp_valid && lnk_snp_rsp_ready |=> free_valid_q && free_id_q == $past(
+      out_id
+  ));
 
   // queues never exceed the tracker count
   a_queue_bound :
