@@ -328,12 +328,12 @@ module aeg_hom (
   wire [SRC_N-1:0] ser_sset;
   wire rd_byp;
   wire mem_byp_room;
-  wire ser_valid_q;
-  wire [LINE_W-1:0] ser_addr_q;
-  wire ser_own_q;
-  wire [SRC_W-1:0] ser_soc_q;
-  wire [RID_W-1:0] ser_rid_q;
-  wire [SRC_N-1:0] ser_sset_q;
+  wire ser_load;
+  wire [LINE_W-1:0] ser_next_addr;
+  wire ser_next_own;
+  wire [SRC_W-1:0] ser_next_soc;
+  wire [RID_W-1:0] ser_next_rid;
+  wire [SRC_N-1:0] ser_next_sset;
   wire stg_valid_q;
   wire stg_byp_q;
   wire [TRK_W-1:0] stg_trk_q;
@@ -366,12 +366,12 @@ module aeg_hom (
       .ser_idx(ser_idx),
       .ser_sset(ser_sset),
       .rd_byp(rd_byp),
-      .ser_valid_q(ser_valid_q),
-      .ser_addr_q(ser_addr_q),
-      .ser_own_q(ser_own_q),
-      .ser_soc_q(ser_soc_q),
-      .ser_rid_q(ser_rid_q),
-      .ser_sset_q(ser_sset_q),
+      .ser_load(ser_load),
+      .ser_next_addr(ser_next_addr),
+      .ser_next_own(ser_next_own),
+      .ser_next_soc(ser_next_soc),
+      .ser_next_rid(ser_next_rid),
+      .ser_next_sset(ser_next_sset),
       .stg_valid_q(stg_valid_q),
       .stg_byp_q(stg_byp_q),
       .stg_trk_q(stg_trk_q),
@@ -380,6 +380,34 @@ module aeg_hom (
       .stg_wait(stg_wait),
       .stg_pred(stg_pred)
   );
+
+  // serialized request, kept here with the observation points
+  reg ser_valid_q;
+  reg [LINE_W-1:0] ser_addr_q;
+  reg ser_own_q;
+  reg [SRC_W-1:0] ser_soc_q;
+  reg [RID_W-1:0] ser_rid_q;
+  reg [SRC_N-1:0] ser_sset_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ser_valid_q <= 1'b0;
+      ser_addr_q  <= {LINE_W{1'b0}};
+      ser_own_q   <= 1'b0;
+      ser_soc_q   <= {SRC_W{1'b0}};
+      ser_rid_q   <= {RID_W{1'b0}};
+      ser_sset_q  <= {SRC_N{1'b0}};
+    end else begin
+      ser_valid_q <= ser_any | rd_byp;
+      if (ser_load) begin
+        ser_addr_q <= ser_next_addr;
+        ser_own_q  <= ser_next_own;
+        ser_soc_q  <= ser_next_soc;
+        ser_rid_q  <= ser_next_rid;
+        ser_sset_q <= ser_next_sset;
+      end
+    end
+  end
 
   // observation points, read by the testbench only
   /* verilator lint_off UNUSED */

@@ -29,13 +29,13 @@ module aeg_hom_ser (
     output wire [3:0] ser_sset,
     output wire rd_byp,
 
-    // serialized request
-    output reg ser_valid_q,
-    output reg [41:0] ser_addr_q,
-    output reg ser_own_q,
-    output reg [1:0] ser_soc_q,
-    output reg [6:0] ser_rid_q,
-    output reg [3:0] ser_sset_q,
+    // request for the serialized request register
+    output wire ser_load,
+    output wire [41:0] ser_next_addr,
+    output wire ser_next_own,
+    output wire [1:0] ser_next_soc,
+    output wire [6:0] ser_next_rid,
+    output wire [3:0] ser_next_sset,
 
     // arrival stage
     output reg stg_valid_q,
@@ -98,35 +98,17 @@ module aeg_hom_ser (
   );
 
   // a read to a free line owns it on arrival and goes straight to memory
-  assign rd_byp   = rd_take & ~(|rd_hit) & rd_idle_any & mem_byp_room & ~ser_any;
+  assign rd_byp = rd_take & ~(|rd_hit) & rd_idle_any & mem_byp_room & ~ser_any;
 
   assign ser_sset = (ser_idx < WB_BASE) ? rd_sset_of[ser_idx] : {SRC_N{1'b0}};
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ser_valid_q <= 1'b0;
-      ser_addr_q  <= {LINE_W{1'b0}};
-      ser_own_q   <= 1'b0;
-      ser_soc_q   <= {SRC_W{1'b0}};
-      ser_rid_q   <= {RID_W{1'b0}};
-      ser_sset_q  <= {SRC_N{1'b0}};
-    end else begin
-      ser_valid_q <= ser_any | rd_byp;
-      if (ser_any) begin
-        ser_addr_q <= (ser_idx < WB_BASE) ? rd_addr_of[ser_idx] : {LINE_W{1'b0}};
-        ser_own_q  <= (ser_idx < WB_BASE) ? rd_own[ser_idx] : 1'b0;
-        ser_soc_q  <= (ser_idx < WB_BASE) ? rd_soc_of[ser_idx] : {SRC_W{1'b0}};
-        ser_rid_q  <= (ser_idx < WB_BASE) ? rd_rid_of[ser_idx] : {RID_W{1'b0}};
-        ser_sset_q <= ser_sset;
-      end else if (rd_take) begin
-        ser_addr_q <= rd_addr;
-        ser_own_q  <= rd_msg_own;
-        ser_soc_q  <= rd_soc;
-        ser_rid_q  <= rd_rid;
-        ser_sset_q <= rd_sset;
-      end
-    end
-  end
+  // a serialized tracker goes ahead of an arriving read
+  assign ser_load = ser_any | rd_take;
+  assign ser_next_addr = ser_any ? ((ser_idx < WB_BASE) ? rd_addr_of[ser_idx] : {LINE_W{1'b0}}) : rd_addr;
+  assign ser_next_own = ser_any ? ((ser_idx < WB_BASE) ? rd_own[ser_idx] : 1'b0) : rd_msg_own;
+  assign ser_next_soc  = ser_any ? ((ser_idx < WB_BASE) ? rd_soc_of[ser_idx] : {SRC_W{1'b0}}) : rd_soc;
+  assign ser_next_rid  = ser_any ? ((ser_idx < WB_BASE) ? rd_rid_of[ser_idx] : {RID_W{1'b0}}) : rd_rid;
+  assign ser_next_sset = ser_any ? ser_sset : rd_sset;
 
   // arrival stage
   // the table search result is kept per entry and reduced one cycle later,
