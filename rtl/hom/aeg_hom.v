@@ -180,8 +180,8 @@ module aeg_hom (
   wire [LINE_W-1:0] wb_msg_addr;
   wire [RID_W-1:0] wb_msg_rid;
   wire [SRC_W-1:0] wb_msg_soc;
-  wire wb_new_wait;
-  wire [HLD_W-1:0] wb_new_pred;
+  wire [HLD_N-1:0] wb_hit;
+  wire wb_same;
 
   aeg_hom_arv u_arv (
       .clk(clk),
@@ -306,8 +306,8 @@ module aeg_hom (
       .wb_alloc(wb_take),
       .wb_idx(wb_new),
       .wb_addr(wb_msg_addr),
-      .wb_wait(wb_new_wait),
-      .wb_pred(wb_new_pred),
+      .wb_hit(wb_hit),
+      .wb_same(wb_same),
       .wb_live(wb_live_q),
       .wb_release(wb_done),
       .ack_valid(in_ack & blt_valid_q[in_hid] & ~blt_ack_q[in_hid]),
@@ -676,8 +676,9 @@ module aeg_hom (
       .rst_n(rst_n),
       .wb_take(wb_take),
       .wb_new(wb_new),
-      .wb_new_wait(wb_new_wait),
-      .wb_new_pred(wb_new_pred),
+      .wb_hit(wb_hit),
+      .wb_same(wb_same),
+      .blt_new(blt_new),
       .wb_rid(wb_msg_rid),
       .wb_soc(wb_msg_soc),
       .hld_release(hld_release),

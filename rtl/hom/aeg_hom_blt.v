@@ -13,8 +13,8 @@ module aeg_hom_blt (
     input wire wb_alloc,
     input wire [3:0] wb_idx,
     input wire [41:0] wb_addr,
-    output wire wb_wait,
-    output wire [6:0] wb_pred,
+    output reg [79:0] wb_hit,
+    output wire wb_same,
 
     // writeback trackers
     input wire [15:0] wb_live,
@@ -44,7 +44,6 @@ module aeg_hom_blt (
   localparam BLT_N = AEG_BLT_N;
   localparam WB_N = AEG_HOM_WB_N;
   localparam HLD_N = BLT_N + WB_N;
-  localparam HLD_W = 7;
   localparam LINE_W = AEG_LINE_W;
 
   reg [LINE_W-1:0] blt_addr_q[0:BLT_N-1];
@@ -64,8 +63,6 @@ module aeg_hom_blt (
   wire [HLD_N-1:0] hld_valid = {wb_live, blt_valid_q};
 
   // tail search
-  reg [HLD_N-1:0] wb_hit;
-  reg [HLD_W-1:0] wb_pred_hit;
   integer h;
 
   wire rd_new_hit = new_addr_q == rd_addr;
@@ -91,16 +88,6 @@ module aeg_hom_blt (
     wb_hit = wb_hit & hld_valid & tail_q & ~hld_release;
   end
 
-  // one tail per line, so the hit is one-hot
-  always @* begin
-    wb_pred_hit = {HLD_W{1'b0}};
-    for (h = 0; h < HLD_N; h = h + 1) begin
-      if (wb_hit[h]) begin
-        wb_pred_hit = wb_pred_hit | h[HLD_W-1:0];
-      end
-    end
-  end
-
   // free entry
   always @* begin
     blt_new = {AEG_HOM_W{1'b0}};
@@ -114,10 +101,7 @@ module aeg_hom_blt (
   assign blt_avail = ~&blt_valid_q;
 
   // a writeback arriving with a read of its line queues behind the read
-  wire wb_same = rd_alloc & wb_alloc & (rd_addr == wb_addr);
-
-  assign wb_wait = wb_same | (|wb_hit);
-  assign wb_pred = wb_same ? {1'b0, blt_new} : wb_pred_hit;
+  assign wb_same   = rd_alloc & wb_alloc & (rd_addr == wb_addr);
 
   // the newest arrival of a line becomes its tail
   reg [HLD_N-1:0] tail_next;

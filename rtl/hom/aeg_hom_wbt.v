@@ -5,8 +5,9 @@ module aeg_hom_wbt (
     // writeback taken
     input wire wb_take,
     input wire [3:0] wb_new,
-    input wire wb_new_wait,
-    input wire [6:0] wb_new_pred,
+    input wire [79:0] wb_hit,
+    input wire wb_same,
+    input wire [5:0] blt_new,
     input wire [6:0] wb_rid,
     input wire [1:0] wb_soc,
 
@@ -40,6 +41,8 @@ module aeg_hom_wbt (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam WB_N = AEG_HOM_WB_N;
+  localparam WB_W = 4;
+  localparam BLT_W = AEG_HOM_W;
   localparam HLD_W = 7;
   localparam HLD_N = AEG_BLT_N + AEG_HOM_WB_N;
   localparam SRC_W = AEG_SOCK_W;
@@ -51,6 +54,50 @@ module aeg_hom_wbt (
   reg [SRC_W-1:0] wb_soc_q[0:WB_N-1];
 
   wire [(1<<HLD_W)-1:0] hld_release_all = {{((1 << HLD_W) - HLD_N) {1'b0}}, hld_release};
+
+  // arrival stage
+  // the table search result is registered and reduced one cycle later, and
+  // the new tracker waits meanwhile
+  reg stg_valid_q;
+  reg [WB_W-1:0] stg_wb_q;
+  reg [HLD_N-1:0] stg_hit_q;
+  reg stg_same_q;
+  reg [BLT_W-1:0] stg_blt_q;
+  reg [HLD_W-1:0] stg_pred;
+  integer h;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stg_valid_q <= 1'b0;
+      stg_wb_q    <= {WB_W{1'b0}};
+      stg_hit_q   <= {HLD_N{1'b0}};
+      stg_same_q  <= 1'b0;
+      stg_blt_q   <= {BLT_W{1'b0}};
+    end else begin
+      stg_valid_q <= wb_take;
+      if (wb_take) begin
+        stg_wb_q   <= wb_new;
+        stg_hit_q  <= wb_hit;
+        stg_same_q <= wb_same;
+        stg_blt_q  <= blt_new;
+      end
+    end
+  end
+
+  // one tail per line, so the hit is one-hot
+  always @* begin
+    stg_pred = {HLD_W{1'b0}};
+    for (h = 0; h < HLD_N; h = h + 1) begin
+      if (stg_hit_q[h]) begin
+        stg_pred = stg_pred | h[HLD_W-1:0];
+      end
+    end
+    if (stg_same_q) begin
+      stg_pred = {1'b0, stg_blt_q};
+    end
+  end
+
+  wire stg_wait = stg_same_q | (|(stg_hit_q & ~hld_release));
 
   integer w;
 
@@ -93,8 +140,11 @@ module aeg_hom_wbt (
       end
       if (wb_take) begin
         wb_live_q[wb_new] <= 1'b1;
-        wb_wait_q[wb_new] <= wb_new_wait;
-        wb_pred_q[wb_new] <= wb_new_pred;
+        wb_wait_q[wb_new] <= 1'b1;
+      end
+      if (stg_valid_q) begin
+        wb_wait_q[stg_wb_q] <= stg_wait;
+        wb_pred_q[stg_wb_q] <= stg_pred;
       end
       if (go_load) begin
         wb_gsel_q[go_wb] <= 1'b1;
