@@ -1094,6 +1094,17 @@ tracker that is not waiting for it. The message is dropped and no tracker
 changes. When several units report in one cycle, ``aeg_cfg`` captures the
 link's first, then the home's, then the requester's.
 
+At the home, a read tracker waits for one response from each socket that it
+snoops, from the transfer of that snoop on ``hom_snp`` until the response
+arrives. A blocked-line entry waits for CompAck from the cycle after the transfer of
+its CompData on ``hom_rsp`` until CompAck arrives, and a writeback tracker waits
+for WbData from the transfer of its WbGo until WbData arrives. Writeback
+trackers never wait for snoop responses and read trackers never wait for
+WbData. A response that arrives while its snoop, CompData or WbGo is still
+waiting to be sent breaks the protocol, and the home may then either take it
+or report it. ``hom_err_valid`` pulses within four cycles of the transfer on
+``lnk_hom``, and reports are given in the order of the messages.
+
 Writeback search
 ~~~~~~~~~~~~~~~~
 

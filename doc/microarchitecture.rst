@@ -91,6 +91,15 @@ acknowledge, and allocation prefers trackers with no tag outstanding.
 written into the line buffer, which has one write port. A read and a
 writeback of one line offered in the same cycle are ordered read first.
 
+Responses are registered on arrival and checked in the next cycle against
+what the trackers and entries wait for. A blocked-line entry counts as
+completed one cycle after its CompData leaves, from a register, so the late
+``lnk_hom_rsp_ready`` does not reach the table. A message that fails the
+check is dropped and its error report is registered, so ``hom_err_valid``
+pulses two cycles after the message is taken. A SnpData or WbData that is
+dropped still lowers ``mem_rsp_ready`` for its cycle, because the check comes
+too late for that ready.
+
 Snoop responder and back-invalidation (aeg_snp, aeg_biv)
 --------------------------------------------------------
 

@@ -212,6 +212,19 @@ snoops, are accepted with random backpressure. Memory answers out of order
 after a random latency and can refuse writes at the port or hold their
 acknowledges.
 
+In the tests with stray messages, ``lnk_hom`` also carries messages that no
+tracker or entry waits for, with random address, state, flag and data. Each
+is one of five kinds: a SnpRsp or SnpData for a writeback tracker, a SnpRsp
+or SnpData for a read tracker that holds its line from a socket outside its
+snoop set or one that has already answered, a CompAck for a blocked-line
+entry that is not waiting for one, a WbData for a read tracker, and a
+WbData for a writeback tracker whose data has arrived and whose write is not
+yet acknowledged. The bench knows the tracker numbers only from the snoops,
+CompData and WbGo it has seen, so it chooses strays only where the
+specification leaves no doubt, and holds ``lnk_hom_rsp_ready`` low in the
+cycle a stray is delivered, so that no CompData or WbGo changes what the home
+waits for in that cycle.
+
 Checks
 ~~~~~~
 
@@ -242,6 +255,11 @@ Checks
    * - Pools
      - At most 48 reads before CompData, 16 writebacks before WbGo and 64
        completed reads waiting for CompAck
+   * - Error reports
+     - One ``hom_err_valid`` pulse per stray message, within four cycles and
+       in delivery order, with code UNEXPECTED and the info built from the
+       stray's address, opcode and source socket. No report in any other
+       cycle. A stray changes nothing that the other checks see.
    * - Reset and initialization
      - No ready and no valid in reset or before ``rfa_init_done``
 
@@ -278,3 +296,9 @@ Tests
    * - ``reset``
      - Reset under traffic, then requests waiting at the queue heads when
        initialization ends, then traffic again
+   * - ``unexpected``
+     - 6,000 cycles of mixed traffic with a stray message offered in 20% of
+       the idle cycles of ``lnk_hom`` and periods of held write
+       acknowledges. Every stray kind must occur.
+   * - ``random_unexpected``
+     - The same over 20,000 cycles with strays in 3% of the idle cycles

@@ -66,7 +66,8 @@ module aeg_hom (
   localparam TRK_W = AEG_HOM_W;
   localparam WB_W = 4;
   localparam HLD_W = 7;
-  localparam HLD_N = AEG_BLT_N + AEG_HOM_WB_N;
+  localparam BLT_N = AEG_BLT_N;
+  localparam HLD_N = BLT_N + AEG_HOM_WB_N;
   localparam SRC_N = AEG_SOCKS;
   localparam SRC_W = AEG_SOCK_W;
   localparam LINE_W = AEG_LINE_W;
@@ -222,11 +223,15 @@ module aeg_hom (
   wire in_buf_busy;
   wire in_snp_ok;
   wire in_dirty;
-  wire in_ack;
+  wire in_ack_ok;
+  wire [BLT_N-1:0] blt_valid_q;
+  wire [BLT_N-1:0] blt_done_q;
+  wire [BLT_N-1:0] blt_ack_q;
   wire in_wbd_ok;
   // message kinds before their checks, read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   wire in_snp;
+  wire in_ack;
   wire in_wbd;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -239,9 +244,13 @@ module aeg_hom (
       .lnk_hom_msg(lnk_hom_msg),
       .lnk_hom_src(lnk_hom_src),
       .lnk_hom_data(lnk_hom_data),
+      .rd_todo_flat(rd_todo_flat),
       .rd_pend_flat(rd_pend_flat),
       .wb_gsel(wb_gsel_q),
       .wb_data(wb_data_q),
+      .blt_valid(blt_valid_q),
+      .blt_done(blt_done_q),
+      .blt_ack(blt_ack_q),
       .in_src_q(in_src_q),
       .in_data_q(in_data_q),
       .in_hid(in_hid),
@@ -253,8 +262,12 @@ module aeg_hom (
       .in_snp_ok(in_snp_ok),
       .in_dirty(in_dirty),
       .in_ack(in_ack),
+      .in_ack_ok(in_ack_ok),
       .in_wbd(in_wbd),
-      .in_wbd_ok(in_wbd_ok)
+      .in_wbd_ok(in_wbd_ok),
+      .hom_err_valid(hom_err_valid),
+      .hom_err_code(hom_err_code),
+      .hom_err_info(hom_err_info)
   );
 
   // line buffer
@@ -290,10 +303,27 @@ module aeg_hom (
   wire [HLD_N-1:0] hld_release;
   wire [(1<<HLD_W)-1:0] hld_release_all = {{((1 << HLD_W) - HLD_N) {1'b0}}, hld_release};
   wire [WB_N-1:0] wb_done;
-  wire [63:0] blt_valid_q;
-  wire [63:0] blt_ack_q;
   wire [TRK_W-1:0] mrsp_wblt = (mrsp_trk < WB_BASE) ? rd_wblt_q[mrsp_trk] : {TRK_W{1'b0}};
   wire [TRK_W-1:0] in_blt = (in_hid < WB_BASE) ? rd_blt_q[in_hid] : {TRK_W{1'b0}};
+
+  // a sent completion opens its entry to CompAck one cycle later, which keeps
+  // the late response ready away from the table
+  wire rsp_comp_fire;
+  wire [TRK_W-1:0] rsp_trk_q;
+  reg comp_done_q;
+  reg [TRK_W-1:0] comp_blt_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      comp_done_q <= 1'b0;
+      comp_blt_q  <= {TRK_W{1'b0}};
+    end else begin
+      comp_done_q <= rsp_comp_fire;
+      if (rsp_comp_fire) begin
+        comp_blt_q <= (rsp_trk_q < WB_BASE) ? rd_blt_q[rsp_trk_q] : {TRK_W{1'b0}};
+      end
+    end
+  end
 
   aeg_hom_blt u_blt (
       .clk(clk),
@@ -310,7 +340,9 @@ module aeg_hom (
       .wb_same(wb_same),
       .wb_live(wb_live_q),
       .wb_release(wb_done),
-      .ack_valid(in_ack & blt_valid_q[in_hid] & ~blt_ack_q[in_hid]),
+      .done_valid(comp_done_q),
+      .done_idx(comp_blt_q),
+      .ack_valid(in_ack_ok),
       .ack_idx(in_hid),
       .wset_valid(in_dirty),
       .wset_idx(in_blt),
@@ -318,6 +350,7 @@ module aeg_hom (
       .wclr_idx(mrsp_wblt),
       .hld_release(hld_release),
       .blt_valid_q(blt_valid_q),
+      .blt_done_q(blt_done_q),
       .blt_ack_q(blt_ack_q)
   );
 
@@ -429,8 +462,6 @@ module aeg_hom (
   wire [TRK_W-1:0] cmp_trk;
   wire go_load;
   wire [WB_W-1:0] go_wb;
-  wire rsp_comp_fire;
-  wire [TRK_W-1:0] rsp_trk_q;
 
   always @* begin
     for (t = 0; t < RD_N; t = t + 1) begin
@@ -701,10 +732,5 @@ module aeg_hom (
       .wb_rid_flat(wb_rid_flat),
       .wb_soc_flat(wb_soc_flat)
   );
-
-  // unexpected messages
-  assign hom_err_valid = 1'b0;
-  assign hom_err_code  = 4'd0;
-  assign hom_err_info  = 32'd0;
 
 endmodule

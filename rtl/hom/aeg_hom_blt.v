@@ -21,6 +21,8 @@ module aeg_hom_blt (
     input wire [15:0] wb_release,
 
     // entry events
+    input wire done_valid,
+    input wire [5:0] done_idx,
     input wire ack_valid,
     input wire [5:0] ack_idx,
     input wire wset_valid,
@@ -33,6 +35,7 @@ module aeg_hom_blt (
 
     // state
     output reg [63:0] blt_valid_q,
+    output reg [63:0] blt_done_q,
     output reg [63:0] blt_ack_q
 );
 
@@ -122,6 +125,7 @@ module aeg_hom_blt (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       blt_valid_q <= {BLT_N{1'b0}};
+      blt_done_q <= {BLT_N{1'b0}};
       blt_ack_q <= {BLT_N{1'b0}};
       blt_wpend_q <= {BLT_N{1'b0}};
       tail_q <= {HLD_N{1'b0}};
@@ -134,11 +138,16 @@ module aeg_hom_blt (
         new_idx_q <= blt_new;
       end
       blt_valid_q <= blt_valid_q & ~blt_release;
+      blt_done_q  <= blt_done_q & ~blt_release;
       blt_ack_q   <= blt_ack_q & ~blt_release;
       if (rd_alloc) begin
         blt_valid_q[blt_new] <= 1'b1;
+        blt_done_q[blt_new]  <= 1'b0;
         blt_ack_q[blt_new]   <= 1'b0;
         blt_wpend_q[blt_new] <= 1'b0;
+      end
+      if (done_valid) begin
+        blt_done_q[done_idx] <= 1'b1;
       end
       if (ack_valid) begin
         blt_ack_q[ack_idx] <= 1'b1;

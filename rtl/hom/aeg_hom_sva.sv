@@ -31,9 +31,15 @@ module aeg_hom_sva (
     input logic mem_rsp_write,
 
     input logic in_snp,
+    input logic in_snp_ok,
     input logic in_dirty,
     input logic in_ack,
+    input logic in_ack_ok,
     input logic in_wbd,
+    input logic in_wbd_ok,
+    input logic hom_err_valid,
+    input logic [3:0] hom_err_code,
+    input logic [31:0] hom_err_info,
     input logic [5:0] in_hid,
     input logic [1:0] in_src_q,
     input logic [47:0] rd_live_q,
@@ -50,6 +56,7 @@ module aeg_hom_sva (
     input logic [41:0] trk_addr_q[64],
     input logic [63:0] tag_busy,
     input logic [63:0] blt_valid_q,
+    input logic [63:0] blt_done_q,
     input logic [63:0] blt_ack_q,
     input logic hom_ser_valid,
     input logic [41:0] hom_ser_addr,
@@ -152,21 +159,35 @@ module aeg_hom_sva (
       hom_wb_ready
   ));
 
-  // responses only where one is awaited
+  // responses taken only where one is awaited
   a_snp_rsp_awaited :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_snp |-> in_hid < 6'd48 && rd_pend_q[in_hid][in_src_q] && !rd_todo_q[in_hid][in_src_q]);
+      in_snp_ok |-> in_hid < 6'd48 && rd_pend_q[in_hid][in_src_q] && !rd_todo_q[in_hid][in_src_q]);
 
   a_one_dirty :
   assert property (@(posedge clk) disable iff (!rst_n) in_dirty |-> !rd_dirty_q[in_hid]);
 
   a_ack_awaited :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_ack |-> blt_valid_q[in_hid] && !blt_ack_q[in_hid]);
+      in_ack_ok |-> blt_valid_q[in_hid] && blt_done_q[in_hid] && !blt_ack_q[in_hid]);
 
   a_wb_data_awaited :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_wbd |-> in_hid >= 6'd48 && wb_gsel_q[in_hid[3:0]] && !wb_data_q[in_hid[3:0]]);
+      in_wbd_ok |-> in_hid >= 6'd48 && wb_gsel_q[in_hid[3:0]] && !wb_data_q[in_hid[3:0]]);
+
+  a_done_has_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) (blt_done_q & ~blt_valid_q) == '0);
+
+  // every other response is dropped and reported once, in the next cycle
+  logic in_unexpected;
+  assign in_unexpected = (in_snp && !in_snp_ok) || (in_ack && !in_ack_ok) || (in_wbd && !in_wbd_ok);
+
+  a_unexpected_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_unexpected |=> hom_err_valid && hom_err_code == 4'd2 && hom_err_info[9:6] == 4'd2);
+
+  a_report_has_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) hom_err_valid |-> $past(in_unexpected));
 
   a_mem_rsp_awaited :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -144,6 +144,31 @@
     gen_on = 0;
   endtask
 
+  // stray messages of every kind mixed into traffic, with windows of held
+  // write acknowledges so writeback trackers wait with their data
+  task automatic t_unexpected(int cycles, int pct);
+    stray_pct = pct;
+    gen_on = 1;
+    fork
+      wait_cycles(cycles);
+      repeat (cycles / 1000) begin
+        wait_cycles(urange(300, 700));
+        @(negedge clk);
+        hold_write_acks = 1;
+        wait_cycles(urange(100, 300));
+        @(negedge clk);
+        release_holds();
+      end
+    join
+    gen_on = 0;
+    release_holds();
+    drain(20000);
+    stray_pct = 0;
+    for (int k = 0; k < STRAY_KINDS; k++)
+      expect_(n_stray_kind[k] > 0, $sformatf("stray messages of kind %0d delivered (%0d)", k, n_stray_kind[k]));
+    expect_(n_err == n_stray, $sformatf("one report per stray message (%0d reports, %0d strays)", n_err, n_stray));
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "read_flow": t_read_flow();
@@ -181,6 +206,8 @@
         write_stall = 0;
       end
       "reset": t_reset();
+      "unexpected": t_unexpected(6000, 20);
+      "random_unexpected": t_unexpected(20000, 3);
       default: fail("test", $sformatf("unknown test %s", name));
     endcase
   endtask

@@ -38,6 +38,9 @@ module tb_hom;
   logic [41:0] mem_req_addr;
   logic [5:0] mem_req_tag;
   logic [511:0] mem_req_data;
+  logic hom_err_valid;
+  logic [3:0] hom_err_code;
+  logic [31:0] hom_err_info;
   logic mem_rsp_valid;
   logic mem_rsp_ready;
   logic [5:0] mem_rsp_tag;
@@ -75,6 +78,9 @@ module tb_hom;
       .mem_req_addr(mem_req_addr),
       .mem_req_tag(mem_req_tag),
       .mem_req_data(mem_req_data),
+      .hom_err_valid(hom_err_valid),
+      .hom_err_code(hom_err_code),
+      .hom_err_info(hom_err_info),
       .mem_rsp_valid(mem_rsp_valid),
       .mem_rsp_ready(mem_rsp_ready),
       .mem_rsp_tag(mem_rsp_tag),
@@ -134,6 +140,13 @@ module tb_hom;
   bit lnk_busy;
   pend_t lnk_cur;
 
+  // error reports predicted for stray messages
+  typedef struct {
+    longint when;
+    logic [31:0] info;
+  } err_exp_t;
+  err_exp_t err_exp[$];
+
   // memory
   typedef struct {
     longint when;
@@ -148,6 +161,7 @@ module tb_hom;
   bit tag_busy[64];
   bit mem_ready_rand;
   bit write_stall_q;
+  bit stray_hold;
 
   longint cyc;
   bit in_reset;
@@ -174,6 +188,7 @@ module tb_hom;
   bit hold_snoops;
   bit hold_acks;
   bit hold_write_acks;
+  int stray_pct;
   logic [41:0] line_base;
 
   // checks and counts
@@ -198,6 +213,9 @@ module tb_hom;
   int max_blocked;
   int max_wb_busy;
   int n_wb_taken_full;
+  int n_stray;
+  int n_stray_kind[5];
+  int n_err;
 
   function automatic void fail(string kind, string msg);
     errors++;
@@ -371,6 +389,73 @@ module tb_hom;
   localparam int P_SNPRSP = 0;
   localparam int P_ACK = 1;
   localparam int P_WBDATA = 2;
+  localparam int P_STRAY = 3;
+
+  // stray kinds: a snoop response to a writeback tracker, a snoop response
+  // from a socket that a read tracker does not wait for, CompAck to an entry
+  // whose completion is not out, WbData to a read tracker, WbData to a
+  // writeback tracker that already has its data
+  localparam int STRAY_KINDS = 5;
+  localparam longint ERR_DELAY_MAX = 4;
+
+  // a message that the specification says no tracker or entry waits for
+  function automatic bit make_stray(int kind, output pend_t p);
+    int cand[$];
+    int id;
+    int sock;
+    logic [5:0] hid;
+    logic [3:0] opc;
+    sock = urange(0, 3);
+    opc = chance(50) ? AEG_MSG_SNP_RSP : AEG_MSG_SNP_DATA;
+    case (kind)
+      0: hid = 6'(urange(AEG_HOM_RD_N, AEG_HOM_N - 1));
+      1: begin
+        foreach (active[i]) begin
+          id = active[i];
+          if (rq[id].kind != K_WB && rq[id].phase == S_OWNER && rq[id].snooped != 0 && !rq[id].comp_sent) cand.push_back(id);
+        end
+        if (cand.size() == 0) return 0;
+        id = cand[urange(0, cand.size() - 1)];
+        cand.delete();
+        for (int s = 0; s < 4; s++) if (!rq[id].sset[s] || rq[id].answered[s]) cand.push_back(s);
+        if (cand.size() == 0) return 0;
+        sock = cand[urange(0, cand.size() - 1)];
+        hid = rq[id].snp_hid;
+      end
+      2: begin
+        bit awaited[AEG_BLT_N];
+        foreach (active[i]) begin
+          id = active[i];
+          if (rq[id].kind != K_WB && rq[id].comp_sent && !rq[id].ack_delivered) awaited[rq[id].comp_hid] = 1;
+        end
+        for (int h = 0; h < AEG_BLT_N; h++) if (!awaited[h]) cand.push_back(h);
+        if (cand.size() == 0) return 0;
+        hid = 6'(cand[urange(0, cand.size() - 1)]);
+        opc = AEG_MSG_COMP_ACK;
+      end
+      3: begin
+        hid = 6'(urange(0, AEG_HOM_RD_N - 1));
+        opc = AEG_MSG_WB_DATA;
+      end
+      default: begin
+        foreach (active[i]) begin
+          id = active[i];
+          if (rq[id].kind == K_WB && rq[id].comp_sent && rq[id].wbdata_delivered && !released(id)) cand.push_back(id);
+        end
+        if (cand.size() == 0) return 0;
+        hid = rq[cand[urange(0, cand.size() - 1)]].comp_hid;
+        opc = AEG_MSG_WB_DATA;
+      end
+    endcase
+    p.when = cyc;
+    p.msg = msg(opc, pick_line(), 7'(rnd()), hid, 2'(rnd()), 4'(rnd()), 2'(rnd()), 1'(rnd()));
+    p.src = 2'(sock);
+    p.data = rand_line_data();
+    p.id = -1;
+    p.kind = P_STRAY;
+    p.sock = kind;
+    return 1;
+  endfunction
 
   task automatic tick();
     int rd_busy;
@@ -380,7 +465,7 @@ module tb_hom;
     if (!rst_n) begin
       if (in_reset && (hom_rd_ready != 0 || hom_wb_ready != 0 || hom_in_ready || mem_rsp_ready))
         fail("reset", "ready high in reset");
-      if (in_reset && (hom_snp_valid || hom_rsp_valid || mem_req_valid)) fail("reset", "output valid in reset");
+      if (in_reset && (hom_snp_valid || hom_rsp_valid || mem_req_valid || hom_err_valid)) fail("reset", "output valid in reset");
       in_reset = 1;
       bench_clear();
       cyc++;
@@ -392,7 +477,7 @@ module tb_hom;
     if (!rfa_init_done) begin
       if (hom_rd_ready != 0 || hom_wb_ready != 0 || hom_in_ready || mem_rsp_ready)
         fail("init", "ready high before rfa_init_done");
-      if (hom_snp_valid || hom_rsp_valid || mem_req_valid) fail("init", "output valid before rfa_init_done");
+      if (hom_snp_valid || hom_rsp_valid || mem_req_valid || hom_err_valid) fail("init", "output valid before rfa_init_done");
     end else if (lnk_hom_valid && !hom_in_ready) fail("sink", "hom_in_ready low while a response is offered");
 
     // requests taken into trackers
@@ -501,6 +586,7 @@ module tb_hom;
           chk(m_addr(hom_rsp_msg) == rq[id].line, "wbgo", $sformatf("%s WbGo addr %h", rs(id), m_addr(hom_rsp_msg)));
           take_line(id, "WbGo");
           rq[id].comp_sent = 1;
+          rq[id].comp_hid = m_hid(hom_rsp_msg);
           send_home(cyc + urange(1, ack_delay_max),
                     msg(AEG_MSG_WB_DATA, rq[id].line, 0, m_hid(hom_rsp_msg), 0, 0, 0, rq[id].wb_cancel), rq[id].src,
                     rq[id].wb_cancel ? rand_line_data() : rq[id].wb_data, id, P_WBDATA, 0);
@@ -557,7 +643,30 @@ module tb_hom;
       mem_busy = 0;
     end
 
+    // error reports, in the order of the strays and within a few cycles
+    if (hom_err_valid) begin
+      n_err++;
+      if (err_exp.size() == 0) fail("err", $sformatf("error report with no stray message (code %0d info %h)", hom_err_code, hom_err_info));
+      else begin
+        err_exp_t e;
+        e = err_exp.pop_front();
+        chk(hom_err_code == 4'(AEG_ERR_UNEXPECTED), "err", $sformatf("error code %0d", hom_err_code));
+        chk(hom_err_info == e.info, "err", $sformatf("error info %h exp %h", hom_err_info, e.info));
+      end
+    end
+    if (err_exp.size() > 0 && cyc - err_exp[0].when > ERR_DELAY_MAX)
+      fail("err", $sformatf("no error report for the stray message delivered in cycle %0d (info %h)", err_exp[0].when, err_exp[0].info));
+
     // messages delivered to the home
+    if (lnk_busy && hom_in_ready && lnk_cur.kind == P_STRAY) begin
+      err_exp_t e;
+      e.when = cyc;
+      e.info = {lnk_cur.msg[AEG_MSG_ADDR_LSB+:22], 4'(AEG_ERR_UNEXPECTED), m_opc(lnk_cur.msg), lnk_cur.src};
+      err_exp.push_back(e);
+      n_stray++;
+      n_stray_kind[lnk_cur.sock]++;
+      lnk_busy = 0;
+    end
     if (lnk_busy && hom_in_ready) begin
       int id;
       id = lnk_cur.id;
@@ -646,7 +755,18 @@ module tb_hom;
       end
     end
 
-    // lnk_hom: one message a cycle, any ready one
+    // lnk_hom: one message a cycle, any ready one, or now and then a stray
+    // one. No completion or grant leaves in the cycle a stray is delivered,
+    // so the home's view of what it waits for is the bench's.
+    stray_hold = 0;
+    if (!lnk_busy && rfa_init_done && chance(stray_pct)) begin
+      pend_t p;
+      if (make_stray(urange(0, STRAY_KINDS - 1), p)) begin
+        lnk_cur = p;
+        lnk_busy = 1;
+        stray_hold = 1;
+      end
+    end
     if (!lnk_busy) begin
       int pick[$];
       foreach (to_home[i]) if (to_home[i].when <= cyc) pick.push_back(i);
@@ -684,7 +804,7 @@ module tb_hom;
     mem_ready_rand <= chance(mem_ready_pct);
     write_stall_q <= write_stall;
     lnk_snp_ready <= chance(snp_ready_pct);
-    lnk_hom_rsp_ready <= chance(rsp_ready_pct);
+    lnk_hom_rsp_ready <= chance(rsp_ready_pct) && !stray_hold;
   endtask
 
   assign mem_req_ready = mem_ready_rand && !(write_stall_q && mem_req_write);
@@ -705,6 +825,7 @@ module tb_hom;
     golden.delete();
     memory.delete();
     to_home.delete();
+    err_exp.delete();
     mem_q.delete();
     lnk_busy = 0;
     mem_busy = 0;
@@ -793,6 +914,7 @@ module tb_hom;
     hold_snoops = 0;
     hold_acks = 0;
     hold_write_acks = 0;
+    stray_pct = 0;
     line_base = 42'(rnd()) << 12;
     socket_id = 2'(urange(0, 3));
     rfa_init_done <= 1'b0;
@@ -805,11 +927,13 @@ module tb_hom;
     drain(20000);
     wait_cycles(20);
     if (n_req == 0 || n_comp + n_wbgo == 0) fail("vacuous", "no request completed");
+    if (err_exp.size() > 0) fail("err", $sformatf("%0d stray messages never reported", err_exp.size()));
     if (n_ser - n_ser_base != n_comp - n_comp_base) fail("ser", $sformatf("%0d serialization points for %0d completions", n_ser - n_ser_base, n_comp - n_comp_base));
     if (errors == 0)
-      $display("PASS %s seed=%0d requests=%0d reads=%0d writebacks=%0d ser=%0d snoops=%0d dirty=%0d comps=%0d shared_grants=%0d wbgo=%0d cancelled=%0d mem_reads=%0d mem_writes=%0d line_handovers=%0d max_rd_trk=%0d max_wb_trk=%0d wb_taken_rd_full=%0d cycles=%0d",
+      $display("PASS %s seed=%0d requests=%0d reads=%0d writebacks=%0d ser=%0d snoops=%0d dirty=%0d comps=%0d shared_grants=%0d wbgo=%0d cancelled=%0d mem_reads=%0d mem_writes=%0d line_handovers=%0d max_rd_trk=%0d max_wb_trk=%0d wb_taken_rd_full=%0d strays=%0d/%0d/%0d/%0d/%0d reports=%0d cycles=%0d",
                test_name, seed, n_req, n_rd, n_wb, n_ser, n_snp, n_snpdata, n_comp, n_comp_s, n_wbgo,
-               n_wbdata_cancel, n_mem_rd, n_mem_wr, n_conflict_wait, max_rd_busy, max_wb_busy, n_wb_taken_full, cyc);
+               n_wbdata_cancel, n_mem_rd, n_mem_wr, n_conflict_wait, max_rd_busy, max_wb_busy, n_wb_taken_full, n_stray_kind[0], n_stray_kind[1],
+               n_stray_kind[2], n_stray_kind[3], n_stray_kind[4], n_err, cyc);
     else begin
       foreach (err_kind[k]) $display("  %s: %0d", k, err_kind[k]);
       $display("FAIL %s seed=%0d errors=%0d requests=%0d comps=%0d cycles=%0d", test_name, seed, errors, n_req, n_comp, cyc);
