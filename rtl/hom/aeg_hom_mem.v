@@ -92,7 +92,8 @@ module aeg_hom_mem (
 
   aeg_rr_pick #(
       .N(TRK_N),
-      .W(TRK_W)
+      .W(TRK_W),
+      .ADVANCE_LATE(1)
   ) u_wr_arb (
       .clk(clk),
       .rst_n(rst_n),

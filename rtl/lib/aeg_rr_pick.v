@@ -1,6 +1,7 @@
 module aeg_rr_pick #(
     parameter N = 96,
-    parameter W = 7
+    parameter W = 7,
+    parameter ADVANCE_LATE = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -47,12 +48,38 @@ module aeg_rr_pick #(
   end
 
   // priority moves past the last grant
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mask_q <= {N{1'b0}};
-    end else if (advance && any) begin
-      mask_q <= below(onehot);
+  generate
+    if (ADVANCE_LATE != 0) begin : g_late
+      // a late advance is registered with its grant and moves the priority
+      // one cycle later, so it drives two registers and not the mask; the
+      // pick in between still starts at the old priority
+      reg adv_q;
+      reg [N-1:0] grant_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          adv_q   <= 1'b0;
+          grant_q <= {N{1'b0}};
+          mask_q  <= {N{1'b0}};
+        end else begin
+          adv_q <= advance && any;
+          if (any) begin
+            grant_q <= onehot;
+          end
+          if (adv_q) begin
+            mask_q <= below(grant_q);
+          end
+        end
+      end
+    end else begin : g_now
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          mask_q <= {N{1'b0}};
+        end else if (advance && any) begin
+          mask_q <= below(onehot);
+        end
+      end
     end
-  end
+  endgenerate
 
 endmodule
