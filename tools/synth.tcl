@@ -88,6 +88,17 @@ foreach cell $registers {
   }
 }
 
+proc negative_slack_of {pins} {
+  set total 0.0
+  foreach pin $pins {
+    set pin_slack [get_property $pin slack_max]
+    if {$pin_slack ne "" && $pin_slack < 0} {
+      set total [expr {$total + $pin_slack}]
+    }
+  }
+  return $total
+}
+
 proc worst_slack_of {pins} {
   set slack 1e30
   foreach pin $pins {
@@ -115,6 +126,10 @@ foreach unit [concat $units top] {
   }
   set slack [worst_slack_of $pins]
   puts $report [format "aeg_%s %.1f %d %.1f" $unit $slack $unit_cells($unit) $unit_area($unit)]
+  set unit_tns($unit) [negative_slack_of $pins]
+}
+foreach unit [concat $units top] {
+  puts $report [format "unit_tns_ps aeg_%s %.1f" $unit $unit_tns($unit)]
 }
 close $report
 
