@@ -4,8 +4,8 @@ Design review
 The plan of the bridge was reviewed before design work by reviewers who had no
 part in it. They worked concrete cases through the plan and reported only the
 faults they could show. A second reading of the plan against the requirements
-found five more cases (SR-1 to SR-5). Every fix below is part of the
-specification. The last column names the test or model run that covers the
+found five more cases (SR-1 to SR-5). Rows from DR-15 on are faults found
+later in the RTL. Every fix below is part of the specification. The last column names the test or model run that covers the
 case, or says plainly that none does yet.
 
 Tests are named as bench/test (``make test`` runs them, list in
@@ -166,3 +166,14 @@ Tests are named as bench/test (``make test`` runs them, list in
      - An APPLY that adds a socket back is held until any departure sweep
        for that socket has finished. Request acceptance continues.
      - no test yet, the join and leave tests are not built
+   * - DR-15
+     - A CompAck for a blocked-line entry whose read has not yet sent
+       CompData, or a snoop response from a socket whose snoop has not yet
+       left, is taken as the awaited message. A stray CompAck then releases
+       the line while its owner still completes it.
+     - two owners of a line, on a protocol error
+     - An entry waits for CompAck only from the cycle after its CompData
+       leaves, and a read tracker waits for a socket's response only once
+       that snoop has left. Anything else is dropped and reported as
+       UNEXPECTED.
+     - hom/unexpected, hom/random_unexpected

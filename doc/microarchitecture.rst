@@ -91,6 +91,16 @@ acknowledge, and allocation prefers trackers with no tag outstanding.
 written into the line buffer, which has one write port. A read and a
 writeback of one line offered in the same cycle are ordered read first.
 
+Every round-robin pick of the unit is the library's masked pick
+(``aeg_rr_pick``). The local queue heads come straight from the requester and
+are valid late in the cycle, so the blocked-line search compares the line of
+each of the four queue heads, and the source pick only selects finished
+results. A writeback's search result is registered and reduced one cycle
+later, as a read's is, so a new writeback waits that cycle before its WbGo.
+The line buffer's write pick moves its priority one cycle after a grant,
+because the grant depends on the late ``lnk_hom_rsp_ready`` and would
+otherwise steer a 64-bit mask.
+
 Responses are registered on arrival and checked in the next cycle against
 what the trackers and entries wait for. A blocked-line entry counts as
 completed one cycle after its CompData leaves, from a register, so the late
@@ -106,7 +116,14 @@ Snoop responder and back-invalidation (aeg_snp, aeg_biv)
 Snoop trackers issue their filter ops in the order they were taken. A
 writeback search that cannot be issued in its cycle waits in a holding
 register. Dirty data from the LLC or from a writeback tracker is kept in a
-64-row buffer until the response leaves. The LLC snoop port alternates
+64-row buffer until the response leaves.
+
+Responses to the home leave through a skid of two slots, taken in turn. The
+response queue sees a ready from the slot count, and the late
+``lnk_snp_rsp_ready`` only moves the read slot, the count, a release register
+and the buffer read for the next head. The head keeps its line at the buffer
+output, so the next dirty line is read in the cycle the head leaves, and the
+tracker is freed one cycle after the transfer. The LLC snoop port alternates
 between snoops and BackInvs when both wait.
 
 A back-invalidation slot reserves writeback trackers and sends BackInvs as two
