@@ -92,11 +92,9 @@ written into the line buffer, which has one write port. A read and a
 writeback of one line offered in the same cycle are ordered read first.
 
 Every round-robin pick of the unit is the library's masked pick
-(``aeg_rr_pick``). The local queue heads come straight from the requester and
-are valid late in the cycle, so the blocked-line search compares the line of
-each of the four queue heads, and the source pick only selects finished
-results. A writeback's search result is registered and reduced one cycle
-later, as a read's is, so a new writeback waits that cycle before its WbGo.
+(``aeg_rr_pick``). A writeback's search result is registered and reduced one
+cycle later, as a read's is, so a new writeback waits that cycle before its
+WbGo.
 The line buffer's write pick moves its priority one cycle after a grant,
 because the grant depends on the late ``lnk_hom_rsp_ready`` and would
 otherwise steer a 64-bit mask.

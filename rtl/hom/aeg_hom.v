@@ -166,10 +166,6 @@ module aeg_hom (
 
   // arrival
   wire rd_take;
-  wire [SRC_N-1:0] rd_src_sel;
-  wire [SRC_N*LINE_W-1:0] rd_src_addr;
-  wire [SRC_N-1:0] wb_src_sel;
-  wire [SRC_N*LINE_W-1:0] wb_src_addr;
   wire [TRK_W-1:0] rd_new;
   wire rd_idle_any;
   wire [LINE_W-1:0] rd_msg_addr;
@@ -203,8 +199,6 @@ module aeg_hom (
       .blt_avail(blt_avail),
       .wb_live(wb_live_q),
       .rd_take(rd_take),
-      .rd_src_sel(rd_src_sel),
-      .rd_src_addr(rd_src_addr),
       .rd_new(rd_new),
       .rd_idle_any(rd_idle_any),
       .rd_addr(rd_msg_addr),
@@ -213,8 +207,6 @@ module aeg_hom (
       .rd_soc(rd_msg_soc),
       .rd_sset(rd_msg_sset),
       .wb_take(wb_take),
-      .wb_src_sel(wb_src_sel),
-      .wb_src_addr(wb_src_addr),
       .wb_new(wb_new),
       .wb_addr(wb_msg_addr),
       .wb_rid(wb_msg_rid),
@@ -338,16 +330,12 @@ module aeg_hom (
       .rst_n(rst_n),
       .rd_alloc(rd_take),
       .rd_addr(rd_msg_addr),
-      .rd_src_sel(rd_src_sel),
-      .rd_src_addr(rd_src_addr),
       .blt_avail(blt_avail),
       .blt_new(blt_new),
       .rd_hit(rd_hit),
       .wb_alloc(wb_take),
       .wb_idx(wb_new),
       .wb_addr(wb_msg_addr),
-      .wb_src_sel(wb_src_sel),
-      .wb_src_addr(wb_src_addr),
       .wb_hit(wb_hit),
       .wb_same(wb_same),
       .wb_live(wb_live_q),

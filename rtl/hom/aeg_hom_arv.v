@@ -19,8 +19,6 @@ module aeg_hom_arv (
 
     // read taken
     output wire rd_take,
-    output wire [3:0] rd_src_sel,
-    output wire [4*42-1:0] rd_src_addr,
     output reg [5:0] rd_new,
     output reg rd_idle_any,
     output wire [41:0] rd_addr,
@@ -31,8 +29,6 @@ module aeg_hom_arv (
 
     // writeback taken
     output wire wb_take,
-    output wire [3:0] wb_src_sel,
-    output wire [4*42-1:0] wb_src_addr,
     output reg [3:0] wb_new,
     output wire [41:0] wb_addr,
     output wire [6:0] wb_rid,
@@ -63,6 +59,10 @@ module aeg_hom_arv (
 
   assign rd_room = init_done & (|(~rd_live)) & blt_avail;
 
+  // only the index of the pick is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SRC_N-1:0] rd_src_onehot;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   aeg_rr_pick #(
       .N(SRC_N),
@@ -74,7 +74,7 @@ module aeg_hom_arv (
       .advance(1'b1),
       .any(rd_take),
       .idx(rd_src),
-      .onehot(rd_src_sel)
+      .onehot(rd_src_onehot)
   );
 
   // the replay flag needs nothing at the home
@@ -122,6 +122,10 @@ module aeg_hom_arv (
 
   assign wb_room = init_done & (|(~wb_live));
 
+  // only the index of the pick is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SRC_N-1:0] wb_src_onehot;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   aeg_rr_pick #(
       .N(SRC_N),
@@ -133,7 +137,7 @@ module aeg_hom_arv (
       .advance(1'b1),
       .any(wb_take),
       .idx(wb_src),
-      .onehot(wb_src_sel)
+      .onehot(wb_src_onehot)
   );
 
   /* verilator lint_off UNUSED */
@@ -161,16 +165,8 @@ module aeg_hom_arv (
     end
   end
 
-  // line of every queue head, for searches that finish before the pick
-  genvar g;
-  generate
-    for (g = 0; g < SRC_N; g = g + 1) begin : g_src
-      assign rd_src_addr[g*LINE_W+:LINE_W] = lnk_hom_rd_msg[g*MSG_W+AEG_MSG_ADDR_LSB+:LINE_W];
-      assign wb_src_addr[g*LINE_W+:LINE_W] = lnk_hom_wb_msg[g*MSG_W+AEG_MSG_ADDR_LSB+:LINE_W];
-    end
-  endgenerate
-
   // ready to the source granted
+  genvar g;
   generate
     for (g = 0; g < SRC_N; g = g + 1) begin : g_ready
       assign hom_rd_ready[g] = rd_take & (rd_src == g);

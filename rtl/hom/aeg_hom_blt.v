@@ -5,8 +5,6 @@ module aeg_hom_blt (
     // read arrival
     input wire rd_alloc,
     input wire [41:0] rd_addr,
-    input wire [3:0] rd_src_sel,
-    input wire [4*42-1:0] rd_src_addr,
     output wire blt_avail,
     output reg [5:0] blt_new,
     output reg [79:0] rd_hit,
@@ -15,8 +13,6 @@ module aeg_hom_blt (
     input wire wb_alloc,
     input wire [3:0] wb_idx,
     input wire [41:0] wb_addr,
-    input wire [3:0] wb_src_sel,
-    input wire [4*42-1:0] wb_src_addr,
     output reg [79:0] wb_hit,
     output wire wb_same,
 
@@ -52,7 +48,6 @@ module aeg_hom_blt (
   localparam WB_N = AEG_HOM_WB_N;
   localparam HLD_N = BLT_N + WB_N;
   localparam LINE_W = AEG_LINE_W;
-  localparam SRC_N = AEG_SOCKS;
 
   reg [LINE_W-1:0] blt_addr_q[0:BLT_N-1];
   reg [LINE_W-1:0] wb_addr_q[0:WB_N-1];
@@ -71,45 +66,29 @@ module aeg_hom_blt (
   wire [HLD_N-1:0] hld_valid = {wb_live, blt_valid_q};
 
   // tail search
-  // every queue head is compared, and the source pick, which comes late,
-  // selects finished results
-  reg [HLD_N-1:0] rd_src_hit[0:SRC_N-1];
-  reg [HLD_N-1:0] wb_src_hit[0:SRC_N-1];
-  reg [LINE_W-1:0] rd_line;
-  reg [LINE_W-1:0] wb_line;
   integer h;
-  integer s;
-  integer r;
 
-  always @* begin
-    for (s = 0; s < SRC_N; s = s + 1) begin
-      rd_line = rd_src_addr[s*LINE_W+:LINE_W];
-      wb_line = wb_src_addr[s*LINE_W+:LINE_W];
-      for (h = 0; h < BLT_N; h = h + 1) begin
-        if (new_valid_q && new_idx_q == h[AEG_HOM_W-1:0]) begin
-          rd_src_hit[s][h] = new_addr_q == rd_line;
-          wb_src_hit[s][h] = new_addr_q == wb_line;
-        end else begin
-          rd_src_hit[s][h] = blt_addr_q[h] == rd_line;
-          wb_src_hit[s][h] = blt_addr_q[h] == wb_line;
-        end
-      end
-      for (h = 0; h < WB_N; h = h + 1) begin
-        rd_src_hit[s][BLT_N+h] = wb_addr_q[h] == rd_line;
-        wb_src_hit[s][BLT_N+h] = wb_addr_q[h] == wb_line;
-      end
-      rd_src_hit[s] = rd_src_hit[s] & hld_valid & tail_q & ~hld_release;
-      wb_src_hit[s] = wb_src_hit[s] & hld_valid & tail_q & ~hld_release;
-    end
-  end
+  wire rd_new_hit = new_addr_q == rd_addr;
+  wire wb_new_hit = new_addr_q == wb_addr;
 
   always @* begin
     rd_hit = {HLD_N{1'b0}};
     wb_hit = {HLD_N{1'b0}};
-    for (s = 0; s < SRC_N; s = s + 1) begin
-      rd_hit = rd_hit | (rd_src_hit[s] & {HLD_N{rd_src_sel[s]}});
-      wb_hit = wb_hit | (wb_src_hit[s] & {HLD_N{wb_src_sel[s]}});
+    for (h = 0; h < BLT_N; h = h + 1) begin
+      if (new_valid_q && new_idx_q == h[AEG_HOM_W-1:0]) begin
+        rd_hit[h] = rd_new_hit;
+        wb_hit[h] = wb_new_hit;
+      end else begin
+        rd_hit[h] = blt_addr_q[h] == rd_addr;
+        wb_hit[h] = blt_addr_q[h] == wb_addr;
+      end
     end
+    for (h = 0; h < WB_N; h = h + 1) begin
+      rd_hit[BLT_N+h] = wb_addr_q[h] == rd_addr;
+      wb_hit[BLT_N+h] = wb_addr_q[h] == wb_addr;
+    end
+    rd_hit = rd_hit & hld_valid & tail_q & ~hld_release;
+    wb_hit = wb_hit & hld_valid & tail_q & ~hld_release;
   end
 
   // free entry
@@ -125,21 +104,7 @@ module aeg_hom_blt (
   assign blt_avail = ~&blt_valid_q;
 
   // a writeback arriving with a read of its line queues behind the read
-  reg same_line;
-
-  always @* begin
-    same_line = 1'b0;
-    for (r = 0; r < SRC_N; r = r + 1) begin
-      for (s = 0; s < SRC_N; s = s + 1) begin
-        if (rd_src_sel[r] && wb_src_sel[s] &&
-            rd_src_addr[r*LINE_W+:LINE_W] == wb_src_addr[s*LINE_W+:LINE_W]) begin
-          same_line = 1'b1;
-        end
-      end
-    end
-  end
-
-  assign wb_same = rd_alloc & wb_alloc & same_line;
+  assign wb_same   = rd_alloc & wb_alloc & (rd_addr == wb_addr);
 
   // the newest arrival of a line becomes its tail
   reg [HLD_N-1:0] tail_next;
