@@ -66,7 +66,9 @@ module aeg_hom_sva (
     input logic ser_any,
     input logic stg_valid_q,
     input logic stg_byp_q,
-    input logic [5:0] stg_trk_q
+    input logic [5:0] stg_trk_q,
+    input logic comp_done_q,
+    input logic [5:0] comp_blt_q
 );
 
   localparam RD_N = 48;
@@ -218,6 +220,30 @@ module aeg_hom_sva (
 
   a_stg_waits :
   assert property (@(posedge clk) disable iff (!rst_n) stg_valid_q |-> rd_live_q[stg_trk_q] && rd_wait_q[stg_trk_q]);
+
+
+  // writeback arrival stage
+  a_wb_stg_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_wbt.stg_valid_q |-> wb_live_q[u_wbt.stg_wb_q] && wb_wait_q[u_wbt.stg_wb_q]);
+
+  a_wb_stg_one_pred :
+  assert property (@(posedge clk) disable iff (!rst_n) u_wbt.stg_valid_q |-> $onehot0(
+      u_wbt.stg_hit_q
+  ));
+
+  a_wb_take_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) |hom_wb_ready |=> wb_wait_q[$past(
+      u_wbt.wb_new
+  )] && u_wbt.stg_valid_q);
+
+  // completion register
+  a_comp_done_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      comp_done_q |-> blt_valid_q[comp_blt_q] && !blt_ack_q[comp_blt_q]);
+
+  a_comp_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n) comp_done_q |-> !blt_done_q[comp_blt_q]);
 
 endmodule
 
