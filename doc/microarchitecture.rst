@@ -68,6 +68,29 @@ few compares of registered values to P2 and P3.
 Home serializer (aeg_hom)
 -------------------------
 
+The read trackers are kept in ``aeg_hom`` itself, and the rest of the unit
+is split into modules.
+
+.. list-table:: Home serializer modules
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``aeg_hom_arv``
+     - Source picks of the read and writeback queue heads, free tracker picks
+   * - ``aeg_hom_ser``
+     - Serialization pick, serialized request register, arrival stage
+   * - ``aeg_hom_in``
+     - Response input register and the checks that a response is awaited
+   * - ``aeg_hom_wbt``
+     - Writeback trackers
+   * - ``aeg_hom_blt``
+     - Blocked-line table
+   * - ``aeg_hom_msg``
+     - Snoop, completion and WbGo output
+   * - ``aeg_hom_mem``
+     - Memory port and line buffer
+
 One read and one writeback can be taken per cycle. A read takes its
 blocked-line entry when it arrives, and that entry is its place in the line's
 queue. A tracker whose previous memory write is still waiting for its
@@ -77,13 +100,37 @@ acknowledge, and allocation prefers trackers with no tag outstanding.
 written into the line buffer, which has one write port. A read and a
 writeback of one line offered in the same cycle are ordered read first.
 
+Every round-robin pick of the unit is the library's masked pick
+(``aeg_rr_pick``). A writeback's search result is registered and reduced one
+cycle later, as a read's is, so a new writeback waits that cycle before its
+WbGo.
+The line buffer's write pick moves its priority one cycle after a grant,
+because the grant depends on the late ``lnk_hom_rsp_ready`` and would
+otherwise steer a 64-bit mask.
+
+Responses are registered on arrival and checked in the next cycle against
+what the trackers and entries wait for. A blocked-line entry counts as
+completed one cycle after its CompData leaves, from a register, so the late
+``lnk_hom_rsp_ready`` does not reach the table. A message that fails the
+check is dropped and its error report is registered, so ``hom_err_valid``
+pulses two cycles after the message is taken. A SnpData or WbData that is
+dropped still lowers ``mem_rsp_ready`` for its cycle, because the check comes
+too late for that ready.
+
 Snoop responder and back-invalidation (aeg_snp, aeg_biv)
 --------------------------------------------------------
 
 Snoop trackers issue their filter ops in the order they were taken. A
 writeback search that cannot be issued in its cycle waits in a holding
 register. Dirty data from the LLC or from a writeback tracker is kept in a
-64-row buffer until the response leaves. The LLC snoop port alternates
+64-row buffer until the response leaves.
+
+Responses to the home leave through a skid of two slots, taken in turn. The
+response queue sees a ready from the slot count, and the late
+``lnk_snp_rsp_ready`` only moves the read slot, the count, a release register
+and the buffer read for the next head. The head keeps its line at the buffer
+output, so the next dirty line is read in the cycle the head leaves, and the
+tracker is freed one cycle after the transfer. The LLC snoop port alternates
 between snoops and BackInvs when both wait.
 
 A back-invalidation slot reserves writeback trackers and sends BackInvs as two

@@ -31,9 +31,15 @@ module aeg_hom_sva (
     input logic mem_rsp_write,
 
     input logic in_snp,
+    input logic in_snp_ok,
     input logic in_dirty,
     input logic in_ack,
+    input logic in_ack_ok,
     input logic in_wbd,
+    input logic in_wbd_ok,
+    input logic hom_err_valid,
+    input logic [3:0] hom_err_code,
+    input logic [31:0] hom_err_info,
     input logic [5:0] in_hid,
     input logic [1:0] in_src_q,
     input logic [47:0] rd_live_q,
@@ -50,6 +56,7 @@ module aeg_hom_sva (
     input logic [41:0] trk_addr_q[64],
     input logic [63:0] tag_busy,
     input logic [63:0] blt_valid_q,
+    input logic [63:0] blt_done_q,
     input logic [63:0] blt_ack_q,
     input logic hom_ser_valid,
     input logic [41:0] hom_ser_addr,
@@ -60,7 +67,8 @@ module aeg_hom_sva (
     input logic stg_valid_q,
     input logic stg_byp_q,
     input logic [5:0] stg_trk_q,
-    input logic [79:0] stg_hit_q
+    input logic comp_done_q,
+    input logic [5:0] comp_blt_q
 );
 
   localparam RD_N = 48;
@@ -153,21 +161,35 @@ module aeg_hom_sva (
       hom_wb_ready
   ));
 
-  // responses only where one is awaited
+  // responses taken only where one is awaited
   a_snp_rsp_awaited :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_snp |-> in_hid < 6'd48 && rd_pend_q[in_hid][in_src_q] && !rd_todo_q[in_hid][in_src_q]);
+      in_snp_ok |-> in_hid < 6'd48 && rd_pend_q[in_hid][in_src_q] && !rd_todo_q[in_hid][in_src_q]);
 
   a_one_dirty :
   assert property (@(posedge clk) disable iff (!rst_n) in_dirty |-> !rd_dirty_q[in_hid]);
 
   a_ack_awaited :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_ack |-> blt_valid_q[in_hid] && !blt_ack_q[in_hid]);
+      in_ack_ok |-> blt_valid_q[in_hid] && blt_done_q[in_hid] && !blt_ack_q[in_hid]);
 
   a_wb_data_awaited :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_wbd |-> in_hid >= 6'd48 && wb_gsel_q[in_hid[3:0]] && !wb_data_q[in_hid[3:0]]);
+      in_wbd_ok |-> in_hid >= 6'd48 && wb_gsel_q[in_hid[3:0]] && !wb_data_q[in_hid[3:0]]);
+
+  a_done_has_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) (blt_done_q & ~blt_valid_q) == '0);
+
+  // every other response is dropped and reported once, in the next cycle
+  logic in_unexpected;
+  assign in_unexpected = (in_snp && !in_snp_ok) || (in_ack && !in_ack_ok) || (in_wbd && !in_wbd_ok);
+
+  a_unexpected_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_unexpected |=> hom_err_valid && hom_err_code == 4'd2 && hom_err_info[9:6] == 4'd2);
+
+  a_report_has_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) hom_err_valid |-> $past(in_unexpected));
 
   a_mem_rsp_awaited :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -190,7 +212,7 @@ module aeg_hom_sva (
 
   // arrival stage
   a_byp_line_free :
-  assert property (@(posedge clk) disable iff (!rst_n) stg_valid_q && stg_byp_q |-> stg_hit_q == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) stg_valid_q && stg_byp_q |-> u_ser.stg_hit_q == '0);
 
   a_byp_mem_req :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -198,6 +220,30 @@ module aeg_hom_sva (
 
   a_stg_waits :
   assert property (@(posedge clk) disable iff (!rst_n) stg_valid_q |-> rd_live_q[stg_trk_q] && rd_wait_q[stg_trk_q]);
+
+
+  // writeback arrival stage
+  a_wb_stg_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_wbt.stg_valid_q |-> wb_live_q[u_wbt.stg_wb_q] && wb_wait_q[u_wbt.stg_wb_q]);
+
+  a_wb_stg_one_pred :
+  assert property (@(posedge clk) disable iff (!rst_n) u_wbt.stg_valid_q |-> $onehot0(
+      u_wbt.stg_hit_q
+  ));
+
+  a_wb_take_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) |hom_wb_ready |=> wb_wait_q[$past(
+      u_wbt.wb_new
+  )] && u_wbt.stg_valid_q);
+
+  // completion register
+  a_comp_done_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      comp_done_q |-> blt_valid_q[comp_blt_q] && !blt_ack_q[comp_blt_q]);
+
+  a_comp_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n) comp_done_q |-> !blt_done_q[comp_blt_q]);
 
 endmodule
 
