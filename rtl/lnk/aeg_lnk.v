@@ -284,30 +284,52 @@ module aeg_lnk (
   endgenerate
 
   // request and snoop loopback, remote queue heads by source socket
+  // socket s is on port s when it is below this socket and on port s-1 above it, so each
+  // head is a two-way choice between fixed ports
   genvar s;
   generate
     for (s = 0; s < AEG_SOCKS; s = s + 1) begin : g_socket
+      localparam LOW_PORT = (s == 0) ? 0 : s - 1;
+      localparam HIGH_PORT = (s == AEG_PORTS) ? AEG_PORTS - 1 : s;
       wire self = socket_id == s;
-      wire [1:0] port = port_of(s[1:0], socket_id);
+      wire above = socket_id > s;
+      wire [AEG_MSG_W-1:0] rd_low = rx_rd_msg[LOW_PORT*AEG_MSG_W+:AEG_MSG_W];
+      wire [AEG_MSG_W-1:0] rd_high = rx_rd_msg[HIGH_PORT*AEG_MSG_W+:AEG_MSG_W];
+      wire [AEG_MSG_W-1:0] wb_low = rx_wb_msg[LOW_PORT*AEG_MSG_W+:AEG_MSG_W];
+      wire [AEG_MSG_W-1:0] wb_high = rx_wb_msg[HIGH_PORT*AEG_MSG_W+:AEG_MSG_W];
+      wire [AEG_MSG_W-1:0] snp_low = rx_snp_msg[LOW_PORT*AEG_MSG_W+:AEG_MSG_W];
+      wire [AEG_MSG_W-1:0] snp_high = rx_snp_msg[HIGH_PORT*AEG_MSG_W+:AEG_MSG_W];
 
       assign lnk_hom_rd_valid[s] = self ? (rqt_req_valid && req_local && !req_is_wb) :
-          rx_rd_valid[port];
+          above ? rx_rd_valid[HIGH_PORT] : rx_rd_valid[LOW_PORT];
       assign lnk_hom_rd_msg[s*AEG_MSG_W+:AEG_MSG_W] = self ? rqt_req_msg :
-          rx_rd_msg[port*AEG_MSG_W+:AEG_MSG_W];
+          above ? rd_high : rd_low;
       assign lnk_hom_wb_valid[s] = self ? (rqt_req_valid && req_local && req_is_wb) :
-          rx_wb_valid[port];
+          above ? rx_wb_valid[HIGH_PORT] : rx_wb_valid[LOW_PORT];
       assign lnk_hom_wb_msg[s*AEG_MSG_W+:AEG_MSG_W] = self ? rqt_req_msg :
-          rx_wb_msg[port*AEG_MSG_W+:AEG_MSG_W];
-      assign lnk_snp_valid[s] = self ? (hom_snp_valid && snp_local) : rx_snp_valid[port];
+          above ? wb_high : wb_low;
+      assign lnk_snp_valid[s] = self ? (hom_snp_valid && snp_local) :
+          above ? rx_snp_valid[HIGH_PORT] : rx_snp_valid[LOW_PORT];
       assign lnk_snp_msg[s*AEG_MSG_W+:AEG_MSG_W] = self ? hom_snp_msg :
-          rx_snp_msg[port*AEG_MSG_W+:AEG_MSG_W];
+          above ? snp_high : snp_low;
+    end
+  endgenerate
+
+  // ready of a remote destination, one-hot over the ports
+  wire [AEG_PORTS-1:0] req_port_hot;
+  wire [AEG_PORTS-1:0] snp_port_hot;
+
+  generate
+    for (p = 0; p < AEG_PORTS; p = p + 1) begin : g_port_hot
+      assign req_port_hot[p] = req_port == p;
+      assign snp_port_hot[p] = snp_port == p;
     end
   endgenerate
 
   assign lnk_req_ready = req_local ?
       (req_is_wb ? hom_wb_ready[socket_id] : hom_rd_ready[socket_id]) :
-      (req_is_wb ? tx_wb_ready[req_port] : tx_rd_ready[req_port]);
-  assign lnk_snp_ready = snp_local ? snp_in_ready[socket_id] : tx_snp_ready[snp_port];
+      |(req_port_hot & (req_is_wb ? tx_wb_ready : tx_rd_ready));
+  assign lnk_snp_ready = snp_local ? snp_in_ready[socket_id] : |(snp_port_hot & tx_snp_ready);
 
   // responses and data into the home
   wire [HOM_SOURCES-1:0] hom_grant;
@@ -368,8 +390,11 @@ module aeg_lnk (
   // readiness of the response sources
   generate
     for (u = 0; u < UNITS; u = u + 1) begin : g_ready
-      wire [1:0] port = rsp_port[u*2+:2];
-      assign rsp_ready[u] = rsp_is_data[u] ? tx_dat_ready[port] : tx_rsp_ready[port];
+      wire [AEG_PORTS-1:0] port_hot;
+      for (p = 0; p < AEG_PORTS; p = p + 1) begin : g_hot
+        assign port_hot[p] = rsp_port[u*2+:2] == p;
+      end
+      assign rsp_ready[u] = |(port_hot & (rsp_is_data[u] ? tx_dat_ready : tx_rsp_ready));
     end
   endgenerate
 

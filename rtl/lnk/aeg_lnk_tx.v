@@ -54,6 +54,7 @@ module aeg_lnk_tx (
 
   localparam SLOTS = 3;
   localparam CLASSES = 5;
+  localparam CLASS_SLOTS = 8;
   localparam CREDITED = 3;
   localparam CL_RD = 0;
   localparam CL_WB = 1;
@@ -94,7 +95,7 @@ module aeg_lnk_tx (
   wire [3*AEG_MSG_W-1:0] snp_heads;
   wire [3*AEG_MSG_W-1:0] rsp_heads;
   wire [3*DAT_W-1:0] dat_heads;
-  reg [1:0] take[0:CLASSES-1];
+  reg [1:0] take[0:CLASS_SLOTS-1];
   wire dat_pop;
 
   aeg_lnk_fifo #(
@@ -189,7 +190,10 @@ module aeg_lnk_tx (
   assign dat_ready = dat_count <= DAT_DEPTH[DAT_ADDR_W:0] - 3'd3;
 
   // messages ready per class
-  reg [1:0] avail[0:CLASSES-1];
+  integer i;
+
+  // classes padded to a power of two, so a rotated index never reads past the end
+  reg [1:0] avail[0:CLASS_SLOTS-1];
 
   function automatic [1:0] min3;
     input [AEG_CRD_W-1:0] count;
@@ -207,6 +211,9 @@ module aeg_lnk_tx (
     avail[CL_SNP] = min3({2'd0, snp_count}, credit_q[CL_SNP]);
     avail[CL_RSP] = min3({1'b0, rsp_count}, 5'd3);
     avail[CL_DAT] = min3({2'd0, dat_count}, 5'd3);
+    for (i = CLASSES; i < CLASS_SLOTS; i = i + 1) begin
+      avail[i] = 2'd0;
+    end
   end
 
   // flit choice
@@ -217,19 +224,18 @@ module aeg_lnk_tx (
   wire header_slot = out_free && (state_q == ST_UP) && !init_owed_q && !in_data && !init_valid;
 
   // slot allocation in rotating class order
-  reg [1:0] start[0:CLASSES-1];
+  reg [1:0] start[0:CLASS_SLOTS-1];
   reg [1:0] used;
   reg [1:0] room;
   reg [3:0] class_sum;
   reg [2:0] class_index;
-  integer i;
 
   always @(*) begin
     used = 2'd0;
     room = 2'd0;
     class_sum = 4'd0;
     class_index = 3'd0;
-    for (i = 0; i < CLASSES; i = i + 1) begin
+    for (i = 0; i < CLASS_SLOTS; i = i + 1) begin
       take[i]  = 2'd0;
       start[i] = 2'd0;
     end
