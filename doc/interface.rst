@@ -1073,7 +1073,10 @@ Request room
 ``aeg_lnk`` drives ``lnk_req_room`` (8 bits) from registers. Bit d is high
 when a read request for socket d offered on ``rqt_req`` in this cycle would be
 accepted, and bit 4+d likewise for a writeback request. The local socket's
-bits give the room of the loopback path into the home. ``aeg_rqt`` keeps one
+bits give the room of the loopback path into the home. That path holds no
+queue, so the local bits are high from the cycle after the filter walk has
+finished, and a local request may still wait on ``lnk_req_ready`` until the
+home takes it into a tracker. ``aeg_rqt`` keeps one
 request queue per home and offers a request only when its room bit is high, so
 a home without credits never holds back requests to the others. Only
 ``aeg_rqt`` takes request credits, so a room bit that was high stays high

@@ -460,6 +460,31 @@ module aeg_lnk (
   end
 
   // request room per home
-  assign lnk_req_room = {8{1'b1}};
+  // a remote home has room while its staging queue is not full, which only an accepted request
+  // fills. the loopback holds no queue, so the local bits are high once the filter walk is done
+  // and a local request waits on lnk_req_ready for a home tracker.
+  reg local_room_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      local_room_q <= 1'b0;
+    end else begin
+      local_room_q <= rfa_init_done;
+    end
+  end
+
+  generate
+    for (s = 0; s < AEG_SOCKS; s = s + 1) begin : g_room
+      localparam LOW_PORT = (s == 0) ? 0 : s - 1;
+      localparam HIGH_PORT = (s == AEG_PORTS) ? AEG_PORTS - 1 : s;
+      wire self = socket_id == s;
+      wire above = socket_id > s;
+
+      assign lnk_req_room[s] = self ? local_room_q :
+          above ? tx_rd_ready[HIGH_PORT] : tx_rd_ready[LOW_PORT];
+      assign lnk_req_room[AEG_SOCKS+s] = self ? local_room_q :
+          above ? tx_wb_ready[HIGH_PORT] : tx_wb_ready[LOW_PORT];
+    end
+  endgenerate
 
 endmodule

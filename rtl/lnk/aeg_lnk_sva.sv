@@ -2,6 +2,12 @@ module aeg_lnk_sva (
     input wire clk,
     input wire rst_n,
     input wire rfa_init_done,
+    input wire [1:0] socket_id,
+    input wire rqt_req_valid,
+    input wire lnk_req_ready,
+    input wire [79:0] rqt_req_msg,
+    input wire [1:0] rqt_req_dst,
+    input wire [7:0] lnk_req_room,
     input wire [2:0] lnk_tx_valid,
     input wire [2:0] lnk_tx_ready,
     input wire [767:0] lnk_tx_flit,
@@ -35,6 +41,7 @@ module aeg_lnk_sva (
   localparam MSG_W = 80;
   localparam FLIT_W = 256;
   localparam ERR_CODES = 4;
+  localparam [3:0] WB_REQ = 4'd2;
 
   // checks start once reset has been asserted, because the state before the first reset is
   // arbitrary and the synchronized reset can read high then
@@ -100,8 +107,36 @@ module aeg_lnk_sva (
     end
   endgenerate
 
-  // queue heads by socket hold until taken
   genvar s;
+
+  // request room: a remote room bit promises acceptance, and every room bit holds until its
+  // request is taken. a reinitialized port never lowers room here, because staging queues are
+  // not flushed.
+  wire req_is_wb = rqt_req_msg[4:1] == WB_REQ;
+  wire req_take = rqt_req_valid && lnk_req_ready;
+
+  generate
+    for (s = 0; s < SOCKETS; s = s + 1) begin : g_room
+      a_rd_room_accept :
+      assert property (@(posedge clk) disable iff (off)
+          lnk_req_room[s] && rqt_req_valid && (rqt_req_dst == s) && !req_is_wb &&
+          (socket_id != s) |-> lnk_req_ready);
+      a_wb_room_accept :
+      assert property (@(posedge clk) disable iff (off)
+          lnk_req_room[SOCKETS+s] && rqt_req_valid && (rqt_req_dst == s) && req_is_wb &&
+          (socket_id != s) |-> lnk_req_ready);
+      a_rd_room_holds :
+      assert property (@(posedge clk) disable iff (off)
+          lnk_req_room[s] && !(req_take && (rqt_req_dst == s) && !req_is_wb) |=>
+          lnk_req_room[s]);
+      a_wb_room_holds :
+      assert property (@(posedge clk) disable iff (off)
+          lnk_req_room[SOCKETS+s] && !(req_take && (rqt_req_dst == s) && req_is_wb) |=>
+          lnk_req_room[SOCKETS+s]);
+    end
+  endgenerate
+
+  // queue heads by socket hold until taken
   generate
     for (s = 0; s < SOCKETS; s = s + 1) begin : g_socket
       a_rd_hold :
