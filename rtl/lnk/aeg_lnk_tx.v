@@ -54,14 +54,12 @@ module aeg_lnk_tx (
 
   localparam SLOTS = 3;
   localparam CLASSES = 5;
-  localparam CLASS_SLOTS = 8;
   localparam CREDITED = 3;
   localparam CL_RD = 0;
   localparam CL_WB = 1;
   localparam CL_SNP = 2;
   localparam CL_RSP = 3;
   localparam CL_DAT = 4;
-  localparam [2:0] LAST_CLASS = 3'd4;
   localparam REQ_DEPTH = 4;
   localparam REQ_ADDR_W = 2;
   localparam RSP_DEPTH = 8;
@@ -80,7 +78,7 @@ module aeg_lnk_tx (
   reg [AEG_CRD_W-1:0] credit_q[0:CREDITED-1];
   reg [AEG_CRD_W-1:0] grant_q[0:CREDITED-1];
   reg [AEG_CRD_W-1:0] pending_q[0:CREDITED-1];
-  reg [2:0] rotate_q;
+  reg [CLASSES-1:0] rotate_q;
   reg [DATA_FLITS_W-1:0] data_left_q;
   reg data_half_q;
 
@@ -95,7 +93,7 @@ module aeg_lnk_tx (
   wire [3*AEG_MSG_W-1:0] snp_heads;
   wire [3*AEG_MSG_W-1:0] rsp_heads;
   wire [3*DAT_W-1:0] dat_heads;
-  reg [1:0] take[0:CLASS_SLOTS-1];
+  reg [1:0] take[0:CLASSES-1];
   wire dat_pop;
 
   aeg_lnk_fifo #(
@@ -189,11 +187,13 @@ module aeg_lnk_tx (
   assign rsp_ready = rsp_count <= RSP_DEPTH[RSP_ADDR_W:0] - 4'd3;
   assign dat_ready = dat_count <= DAT_DEPTH[DAT_ADDR_W:0] - 3'd3;
 
-  // messages ready per class
+  // messages ready per class, from registers
+  // a credit taken in one cycle reaches credit_q in the next, so the choice reads the credit
+  // counted last cycle less the take of last cycle and never waits for the counter update
+  reg [AEG_CRD_W-1:0] credit_free[0:CREDITED-1];
+  reg [1:0] avail[0:CLASSES-1];
+  reg [1:0] take_q[0:CREDITED-1];
   integer i;
-
-  // classes padded to a power of two, so a rotated index never reads past the end
-  reg [1:0] avail[0:CLASS_SLOTS-1];
 
   function automatic [1:0] min3;
     input [AEG_CRD_W-1:0] count;
@@ -206,49 +206,62 @@ module aeg_lnk_tx (
   endfunction
 
   always @(*) begin
-    avail[CL_RD]  = min3({2'd0, rd_count}, credit_q[CL_RD]);
-    avail[CL_WB]  = min3({2'd0, wb_count}, credit_q[CL_WB]);
-    avail[CL_SNP] = min3({2'd0, snp_count}, credit_q[CL_SNP]);
+    for (i = 0; i < CREDITED; i = i + 1) begin
+      credit_free[i] = credit_q[i] - {3'd0, take_q[i]};
+    end
+    avail[CL_RD]  = min3({2'd0, rd_count}, credit_free[CL_RD]);
+    avail[CL_WB]  = min3({2'd0, wb_count}, credit_free[CL_WB]);
+    avail[CL_SNP] = min3({2'd0, snp_count}, credit_free[CL_SNP]);
     avail[CL_RSP] = min3({1'b0, rsp_count}, 5'd3);
     avail[CL_DAT] = min3({2'd0, dat_count}, 5'd3);
-    for (i = CLASSES; i < CLASS_SLOTS; i = i + 1) begin
-      avail[i] = 2'd0;
-    end
   end
 
   // flit choice
-  wire out_free = !tx_valid || tx_ready;
+  wire out_free;
   wire in_data = data_left_q != {DATA_FLITS_W{1'b0}};
   wire send_init = out_free && init_owed_q && !in_data;
   wire send_data = out_free && in_data;
   wire header_slot = out_free && (state_q == ST_UP) && !init_owed_q && !in_data && !init_valid;
 
-  // slot allocation in rotating class order
-  reg [1:0] start[0:CLASS_SLOTS-1];
+  // slot allocation in rotating class order, all positions in parallel
+  // position k of the rotated order is class (r + k) mod 5 when bit r of rotate_q is set
+  reg [1:0] rot_avail[0:CLASSES-1];
+  reg [1:0] rot_used[0:CLASSES-1];
+  reg [1:0] rot_take[0:CLASSES-1];
+  reg [1:0] start[0:CLASSES-1];
+  reg [2:0] used_sum;
   reg [1:0] used;
-  reg [1:0] room;
-  reg [3:0] class_sum;
-  reg [2:0] class_index;
+  integer r;
+  integer k;
 
   always @(*) begin
-    used = 2'd0;
-    room = 2'd0;
-    class_sum = 4'd0;
-    class_index = 3'd0;
-    for (i = 0; i < CLASS_SLOTS; i = i + 1) begin
-      take[i]  = 2'd0;
-      start[i] = 2'd0;
-    end
-    if (header_slot) begin
-      for (i = 0; i < CLASSES; i = i + 1) begin
-        class_sum = {1'b0, rotate_q} + i[3:0];
-        class_index = (class_sum > {1'b0, LAST_CLASS}) ? class_sum[2:0] - 3'd5 : class_sum[2:0];
-        room = 2'd3 - used;
-        start[class_index] = used;
-        take[class_index] = (avail[class_index] < room) ? avail[class_index] : room;
-        used = used + take[class_index];
+    for (k = 0; k < CLASSES; k = k + 1) begin
+      rot_avail[k] = 2'd0;
+      for (r = 0; r < CLASSES; r = r + 1) begin
+        rot_avail[k] = rot_avail[k] | (avail[(r+k)%CLASSES] & {2{rotate_q[r]}});
       end
     end
+    rot_used[0] = 2'd0;
+    for (k = 1; k < CLASSES; k = k + 1) begin
+      used_sum = {1'b0, rot_used[k-1]} + {1'b0, rot_avail[k-1]};
+      rot_used[k] = used_sum[2] ? 2'd3 : used_sum[1:0];
+    end
+    for (k = 0; k < CLASSES; k = k + 1) begin
+      rot_take[k] = (rot_avail[k] < 2'd3 - rot_used[k]) ? rot_avail[k] : 2'd3 - rot_used[k];
+      if (!header_slot) begin
+        rot_take[k] = 2'd0;
+      end
+    end
+    for (k = 0; k < CLASSES; k = k + 1) begin
+      take[k]  = 2'd0;
+      start[k] = 2'd0;
+      for (r = 0; r < CLASSES; r = r + 1) begin
+        take[k]  = take[k] | (rot_take[(k+CLASSES-r)%CLASSES] & {2{rotate_q[r]}});
+        start[k] = start[k] | (rot_used[(k+CLASSES-r)%CLASSES] & {2{rotate_q[r]}});
+      end
+    end
+    used_sum = {1'b0, rot_used[CLASSES-1]} + {1'b0, rot_take[CLASSES-1]};
+    used = used_sum[1:0];
   end
 
   reg [AEG_MSG_W-1:0] head_msg[0:CLASSES*SLOTS-1];
@@ -324,21 +337,45 @@ module aeg_lnk_tx (
 
   assign dat_pop = send_data && data_half_q;
 
+  // output register and skid, so the late tx_ready steers only these two registers
+  reg skid_valid_q;
+  reg [AEG_FLIT_W-1:0] skid_flit_q;
+  reg [AEG_FLIT_W-1:0] next_flit;
+  wire send = send_init || send_data || send_header;
+  wire out_open = !tx_valid || tx_ready;
+
+  assign out_free = !skid_valid_q;
+
+  always @(*) begin
+    if (send_init) begin
+      next_flit = init_flit;
+    end else if (send_data) begin
+      next_flit = data_flit;
+    end else begin
+      next_flit = header_flit;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tx_valid <= 1'b0;
-    end else if (out_free) begin
-      tx_valid <= send_init || send_data || send_header;
+      skid_valid_q <= 1'b0;
+    end else if (out_open) begin
+      tx_valid <= skid_valid_q || send;
+      skid_valid_q <= 1'b0;
+    end else if (send) begin
+      skid_valid_q <= 1'b1;
     end
   end
 
   always @(posedge clk) begin
-    if (send_init) begin
-      tx_flit <= init_flit;
-    end else if (send_data) begin
-      tx_flit <= data_flit;
-    end else if (send_header) begin
-      tx_flit <= header_flit;
+    if (out_open && skid_valid_q) begin
+      tx_flit <= skid_flit_q;
+    end else if (out_open && send) begin
+      tx_flit <= next_flit;
+    end
+    if (!out_open && send) begin
+      skid_flit_q <= next_flit;
     end
   end
 
@@ -357,12 +394,11 @@ module aeg_lnk_tx (
     err_valid = 1'b0;
     err_code = AEG_ERR_CREDIT[AEG_ERR_W-1:0];
     for (i = 0; i < CREDITED; i = i + 1) begin
-      credit_sum[i] = {1'b0, credit_q[i]} - {4'd0, take[i]} +
-          (ret_valid ? {3'd0, ret_in[i]} : 6'd0);
+      credit_sum[i] = {1'b0, credit_free[i]} + (ret_valid ? {3'd0, ret_in[i]} : 6'd0);
       credit_next[i] = credit_sum[i][AEG_CRD_W-1:0];
       if (credit_sum[i] > {1'b0, grant_q[i]}) begin
         err_valid = 1'b1;
-        credit_next[i] = credit_q[i] - {3'd0, take[i]};
+        credit_next[i] = credit_free[i];
       end
       pending_next[i] = pending_q[i] - {2'd0, ret_send[i]} + {4'd0, freed[i]};
     end
@@ -382,12 +418,14 @@ module aeg_lnk_tx (
     if (!rst_n) begin
       for (i = 0; i < CREDITED; i = i + 1) begin
         credit_q[i]  <= {AEG_CRD_W{1'b0}};
+        take_q[i]    <= 2'd0;
         grant_q[i]   <= {AEG_CRD_W{1'b0}};
         pending_q[i] <= {AEG_CRD_W{1'b0}};
       end
     end else begin
       for (i = 0; i < CREDITED; i = i + 1) begin
         credit_q[i]  <= credit_next[i];
+        take_q[i]    <= take[i];
         pending_q[i] <= pending_next[i];
       end
       if (init_valid) begin
@@ -436,12 +474,12 @@ module aeg_lnk_tx (
   // header rotation and data flits
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rotate_q <= 3'd0;
+      rotate_q <= {{(CLASSES - 1) {1'b0}}, 1'b1};
       data_left_q <= {DATA_FLITS_W{1'b0}};
       data_half_q <= 1'b0;
     end else begin
       if (send_header && (used != 2'd0)) begin
-        rotate_q <= (rotate_q == LAST_CLASS) ? 3'd0 : rotate_q + 3'd1;
+        rotate_q <= {rotate_q[CLASSES-2:0], rotate_q[CLASSES-1]};
       end
       if (send_header) begin
         data_left_q <= {take[CL_DAT], 1'b0};
