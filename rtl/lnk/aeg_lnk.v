@@ -134,10 +134,10 @@ module aeg_lnk (
   wire [AEG_PORTS*AEG_MSG_W-1:0] rx_rd_msg;
   wire [AEG_PORTS*AEG_MSG_W-1:0] rx_wb_msg;
   wire [AEG_PORTS*AEG_MSG_W-1:0] rx_snp_msg;
-  wire [AEG_PORTS*AEG_MSG_W-1:0] rx_hom_msg;
-  wire [AEG_PORTS*AEG_MSG_W-1:0] rx_rqt_msg;
-  wire [AEG_PORTS*AEG_DATA_W-1:0] rx_hom_data;
-  wire [AEG_PORTS*AEG_DATA_W-1:0] rx_rqt_data;
+  wire [AEG_PORTS-1:0] rx_rsp_valid;
+  wire [AEG_PORTS-1:0] rx_rsp_to_rqt;
+  wire [AEG_PORTS*AEG_MSG_W-1:0] rx_rsp_msg;
+  wire [AEG_PORTS*AEG_DATA_W-1:0] rx_rsp_data;
   wire [AEG_PORTS-1:0] err_rx_valid;
   wire [AEG_PORTS*AEG_ERR_W-1:0] err_rx_code;
   wire [AEG_PORTS*AEG_OPC_W-1:0] err_rx_opc;
@@ -267,14 +267,11 @@ module aeg_lnk (
           .snp_valid(rx_snp_valid[p]),
           .snp_pop(rx_snp_pop[p]),
           .snp_msg(rx_snp_msg[p*AEG_MSG_W+:AEG_MSG_W]),
-          .hom_valid(rx_hom_valid[p]),
-          .hom_pop(rx_hom_pop[p]),
-          .hom_msg(rx_hom_msg[p*AEG_MSG_W+:AEG_MSG_W]),
-          .hom_data(rx_hom_data[p*AEG_DATA_W+:AEG_DATA_W]),
-          .rqt_valid(rx_rqt_valid[p]),
-          .rqt_pop(rx_rqt_pop[p]),
-          .rqt_msg(rx_rqt_msg[p*AEG_MSG_W+:AEG_MSG_W]),
-          .rqt_data(rx_rqt_data[p*AEG_DATA_W+:AEG_DATA_W]),
+          .rsp_valid(rx_rsp_valid[p]),
+          .rsp_to_rqt(rx_rsp_to_rqt[p]),
+          .rsp_pop(rx_hom_pop[p] || rx_rqt_pop[p]),
+          .rsp_msg(rx_rsp_msg[p*AEG_MSG_W+:AEG_MSG_W]),
+          .rsp_data(rx_rsp_data[p*AEG_DATA_W+:AEG_DATA_W]),
           .err_valid(err_rx_valid[p]),
           .err_code(err_rx_code[p*AEG_ERR_W+:AEG_ERR_W]),
           .err_opc(err_rx_opc[p*AEG_OPC_W+:AEG_OPC_W]),
@@ -331,6 +328,10 @@ module aeg_lnk (
       |(req_port_hot & (req_is_wb ? tx_wb_ready : tx_rd_ready));
   assign lnk_snp_ready = snp_local ? snp_in_ready[socket_id] : |(snp_port_hot & tx_snp_ready);
 
+  // one response queue per port feeds both merges
+  assign rx_hom_valid = rx_rsp_valid & ~rx_rsp_to_rqt;
+  assign rx_rqt_valid = rx_rsp_valid & rx_rsp_to_rqt;
+
   // responses and data into the home
   wire [HOM_SOURCES-1:0] hom_grant;
   wire [RQT_SOURCES-1:0] rqt_grant;
@@ -344,7 +345,7 @@ module aeg_lnk (
         rx_hom_valid, snp_rsp_valid && rsp_local[U_SNP], rqt_rsp_valid && rsp_local[U_RQT]
       }),
       .in_grant(hom_grant),
-      .in_msg({rx_hom_msg, snp_rsp_msg, rqt_rsp_msg}),
+      .in_msg({rx_rsp_msg, snp_rsp_msg, rqt_rsp_msg}),
       .in_src({
         socket_of(2'd2, socket_id),
         socket_of(2'd1, socket_id),
@@ -352,7 +353,7 @@ module aeg_lnk (
         socket_id,
         socket_id
       }),
-      .in_data({rx_hom_data, snp_rsp_data, rqt_rsp_data}),
+      .in_data({rx_rsp_data, snp_rsp_data, rqt_rsp_data}),
       .out_valid(lnk_hom_valid),
       .out_ready(hom_in_ready),
       .out_msg(lnk_hom_msg),
@@ -370,14 +371,14 @@ module aeg_lnk (
       .rst_n(rst_n),
       .in_valid({rx_rqt_valid, hom_rsp_valid && rsp_local[U_HOM]}),
       .in_grant(rqt_grant),
-      .in_msg({rx_rqt_msg, hom_rsp_msg}),
+      .in_msg({rx_rsp_msg, hom_rsp_msg}),
       .in_src({
         socket_of(2'd2, socket_id),
         socket_of(2'd1, socket_id),
         socket_of(2'd0, socket_id),
         socket_id
       }),
-      .in_data({rx_rqt_data, hom_rsp_data}),
+      .in_data({rx_rsp_data, hom_rsp_data}),
       .out_valid(lnk_rqt_valid),
       .out_ready(rqt_in_ready),
       .out_msg(lnk_rqt_msg),
