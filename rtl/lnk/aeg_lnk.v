@@ -119,8 +119,8 @@ module aeg_lnk (
   wire [AEG_PORTS-1:0] tx_rd_ready;
   wire [AEG_PORTS-1:0] tx_wb_ready;
   wire [AEG_PORTS-1:0] tx_snp_ready;
-  wire [AEG_PORTS-1:0] tx_rsp_ready;
-  wire [AEG_PORTS-1:0] tx_dat_ready;
+  wire [AEG_PORTS*UNITS-1:0] tx_rsp_grant;
+  wire [AEG_PORTS*UNITS-1:0] tx_dat_grant;
   wire [AEG_PORTS-1:0] rx_rd_valid;
   wire [AEG_PORTS-1:0] rx_wb_valid;
   wire [AEG_PORTS-1:0] rx_snp_valid;
@@ -194,8 +194,6 @@ module aeg_lnk (
       wire rd_push = rqt_req_valid && !req_local && (req_port == p) && !req_is_wb && tx_rd_ready[p];
       wire wb_push = rqt_req_valid && !req_local && (req_port == p) && req_is_wb && tx_wb_ready[p];
       wire snp_push = hom_snp_valid && !snp_local && (snp_port == p) && tx_snp_ready[p];
-      wire [UNITS-1:0] rsp_push = to_port & ~rsp_is_data & {UNITS{tx_rsp_ready[p]}};
-      wire [UNITS-1:0] dat_push = to_port & rsp_is_data & {UNITS{tx_dat_ready[p]}};
 
       assign rx_rd_pop[p]  = rx_rd_valid[p] && hom_rd_ready[peer];
       assign rx_wb_pop[p]  = rx_wb_valid[p] && hom_wb_ready[peer];
@@ -215,13 +213,13 @@ module aeg_lnk (
           .snp_push(snp_push),
           .snp_msg(hom_snp_msg),
           .snp_ready(tx_snp_ready[p]),
-          .rsp_push(rsp_push),
+          .rsp_offer(to_port & ~rsp_is_data),
+          .rsp_grant(tx_rsp_grant[p*UNITS+:UNITS]),
           .rsp_msg(rsp_msg),
-          .rsp_ready(tx_rsp_ready[p]),
-          .dat_push(dat_push),
+          .dat_offer(to_port & rsp_is_data),
+          .dat_grant(tx_dat_grant[p*UNITS+:UNITS]),
           .dat_msg(rsp_msg),
           .dat_data(rsp_data),
-          .dat_ready(tx_dat_ready[p]),
           .init_valid(init_valid),
           .init_rd(init_rd),
           .init_wb(init_wb),
@@ -388,14 +386,14 @@ module aeg_lnk (
 
   assign rx_rqt_pop = rqt_grant[RQT_SOURCES-1:1];
 
-  // readiness of the response sources
+  // readiness of the response sources, granted by the port of their destination
   generate
     for (u = 0; u < UNITS; u = u + 1) begin : g_ready
-      wire [AEG_PORTS-1:0] port_hot;
-      for (p = 0; p < AEG_PORTS; p = p + 1) begin : g_hot
-        assign port_hot[p] = rsp_port[u*2+:2] == p;
+      wire [AEG_PORTS-1:0] granted;
+      for (p = 0; p < AEG_PORTS; p = p + 1) begin : g_granted
+        assign granted[p] = tx_rsp_grant[p*UNITS+u] || tx_dat_grant[p*UNITS+u];
       end
-      assign rsp_ready[u] = |(port_hot & (rsp_is_data[u] ? tx_dat_ready : tx_rsp_ready));
+      assign rsp_ready[u] = |granted;
     end
   endgenerate
 

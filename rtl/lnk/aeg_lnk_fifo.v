@@ -22,7 +22,11 @@ module aeg_lnk_fifo #(
   reg [ADDR_W-1:0] read_ptr_q;
   reg [ADDR_W:0] count_q;
 
-  wire [ADDR_W:0] pop_total = {{(ADDR_W - 1) {1'b0}}, pop_count};
+  localparam [ADDR_W:0] POP_ONE = 1;
+  localparam [ADDR_W:0] POP_TWO = 2;
+
+  wire [ADDR_W:0] pop_total = (pop_count[1] ? POP_TWO : {(ADDR_W + 1) {1'b0}}) |
+      (pop_count[0] ? POP_ONE : {(ADDR_W + 1) {1'b0}});
 
   // compacted push offsets
   reg [ADDR_W-1:0] push_addr[0:PUSHES-1];

@@ -16,13 +16,13 @@ module aeg_lnk_tx (
     output wire snp_ready,
 
     // responses and data from the requester, home and snoop responder
-    input wire [2:0] rsp_push,
+    input wire [2:0] rsp_offer,
+    output wire [2:0] rsp_grant,
     input wire [3*80-1:0] rsp_msg,
-    output wire rsp_ready,
-    input wire [2:0] dat_push,
+    input wire [2:0] dat_offer,
+    output wire [2:0] dat_grant,
     input wire [3*80-1:0] dat_msg,
     input wire [3*512-1:0] dat_data,
-    output wire dat_ready,
 
     // from the receive side
     input wire init_valid,
@@ -62,10 +62,11 @@ module aeg_lnk_tx (
   localparam CL_DAT = 4;
   localparam REQ_DEPTH = 4;
   localparam REQ_ADDR_W = 2;
-  localparam RSP_DEPTH = 8;
-  localparam RSP_ADDR_W = 3;
-  localparam DAT_DEPTH = 4;
-  localparam DAT_ADDR_W = 2;
+  localparam SOURCES = 3;
+  localparam RSP_DEPTH = 4;
+  localparam RSP_ADDR_W = 2;
+  localparam DAT_DEPTH = 2;
+  localparam DAT_ADDR_W = 1;
   localparam DAT_W = AEG_DATA_W + AEG_MSG_W;
   localparam DATA_FLITS_W = 3;
   localparam [AEG_CRD_W-1:0] RET_MAX = 5'd7;
@@ -141,41 +142,88 @@ module aeg_lnk_tx (
       .head_data(snp_heads)
   );
 
+  // one response and one data message per cycle, round robin over the sources
+  wire rsp_ready = rsp_count != RSP_DEPTH[RSP_ADDR_W:0];
+  wire dat_ready = dat_count != DAT_DEPTH[DAT_ADDR_W:0];
+  wire rsp_any;
+  wire dat_any;
+  wire [SOURCES-1:0] rsp_hot;
+  wire [SOURCES-1:0] dat_hot;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] rsp_index;
+  wire [1:0] dat_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  aeg_rr_pick #(
+      .N(SOURCES),
+      .W(2)
+  ) u_rsp_pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(rsp_offer),
+      .advance(rsp_ready),
+      .any(rsp_any),
+      .idx(rsp_index),
+      .onehot(rsp_hot)
+  );
+
+  aeg_rr_pick #(
+      .N(SOURCES),
+      .W(2)
+  ) u_dat_pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(dat_offer),
+      .advance(dat_ready),
+      .any(dat_any),
+      .idx(dat_index),
+      .onehot(dat_hot)
+  );
+
+  assign rsp_grant = rsp_hot & {SOURCES{rsp_ready}};
+  assign dat_grant = dat_hot & {SOURCES{dat_ready}};
+
+  reg [AEG_MSG_W-1:0] rsp_pick_msg;
+  reg [DAT_W-1:0] dat_pick_entry;
+  integer u;
+
+  always @(*) begin
+    rsp_pick_msg   = {AEG_MSG_W{1'b0}};
+    dat_pick_entry = {DAT_W{1'b0}};
+    for (u = 0; u < SOURCES; u = u + 1) begin
+      rsp_pick_msg = rsp_pick_msg | (rsp_msg[u*AEG_MSG_W+:AEG_MSG_W] & {AEG_MSG_W{rsp_hot[u]}});
+      dat_pick_entry = dat_pick_entry |
+          ({dat_data[u*AEG_DATA_W+:AEG_DATA_W], dat_msg[u*AEG_MSG_W+:AEG_MSG_W]} &
+           {DAT_W{dat_hot[u]}});
+    end
+  end
+
   aeg_lnk_fifo #(
       .WIDTH (AEG_MSG_W),
       .DEPTH (RSP_DEPTH),
       .ADDR_W(RSP_ADDR_W),
-      .PUSHES(3)
+      .PUSHES(1)
   ) u_rsp_queue (
       .clk(clk),
       .rst_n(rst_n),
-      .push_valid(rsp_push),
-      .push_data(rsp_msg),
+      .push_valid(rsp_any && rsp_ready),
+      .push_data(rsp_pick_msg),
       .pop_count(take[CL_RSP]),
       .count(rsp_count),
       .head_data(rsp_heads)
   );
-
-  wire [3*DAT_W-1:0] dat_entries = {
-    dat_data[2*AEG_DATA_W+:AEG_DATA_W],
-    dat_msg[2*AEG_MSG_W+:AEG_MSG_W],
-    dat_data[AEG_DATA_W+:AEG_DATA_W],
-    dat_msg[AEG_MSG_W+:AEG_MSG_W],
-    dat_data[0+:AEG_DATA_W],
-    dat_msg[0+:AEG_MSG_W]
-  };
 
   // data messages leave the queue after their second data flit
   aeg_lnk_fifo #(
       .WIDTH (DAT_W),
       .DEPTH (DAT_DEPTH),
       .ADDR_W(DAT_ADDR_W),
-      .PUSHES(3)
+      .PUSHES(1)
   ) u_dat_queue (
       .clk(clk),
       .rst_n(rst_n),
-      .push_valid(dat_push),
-      .push_data(dat_entries),
+      .push_valid(dat_any && dat_ready),
+      .push_data(dat_pick_entry),
       .pop_count({1'b0, dat_pop}),
       .count(dat_count),
       .head_data(dat_heads)
@@ -184,8 +232,6 @@ module aeg_lnk_tx (
   assign rd_ready  = rd_count < REQ_DEPTH[REQ_ADDR_W:0];
   assign wb_ready  = wb_count < REQ_DEPTH[REQ_ADDR_W:0];
   assign snp_ready = snp_count < REQ_DEPTH[REQ_ADDR_W:0];
-  assign rsp_ready = rsp_count <= RSP_DEPTH[RSP_ADDR_W:0] - 4'd3;
-  assign dat_ready = dat_count <= DAT_DEPTH[DAT_ADDR_W:0] - 3'd3;
 
   // messages ready per class, from registers
   // a credit taken in one cycle reaches credit_q in the next, so the choice reads the credit
@@ -212,8 +258,8 @@ module aeg_lnk_tx (
     avail[CL_RD]  = min3({2'd0, rd_count}, credit_free[CL_RD]);
     avail[CL_WB]  = min3({2'd0, wb_count}, credit_free[CL_WB]);
     avail[CL_SNP] = min3({2'd0, snp_count}, credit_free[CL_SNP]);
-    avail[CL_RSP] = min3({1'b0, rsp_count}, 5'd3);
-    avail[CL_DAT] = min3({2'd0, dat_count}, 5'd3);
+    avail[CL_RSP] = min3({2'd0, rsp_count}, 5'd3);
+    avail[CL_DAT] = min3({3'd0, dat_count}, 5'd3);
   end
 
   // flit choice
