@@ -234,9 +234,11 @@ module aeg_lnk_tx (
   assign snp_ready = snp_count < REQ_DEPTH[REQ_ADDR_W:0];
 
   // messages ready per class, from registers
-  // a credit taken in one cycle reaches credit_q in the next, so the choice reads the credit
-  // counted last cycle less the take of last cycle and never waits for the counter update
+  // a credit taken in one cycle reaches credit_q in the next, so the counter update never
+  // waits for the choice. the choice reads credit_low_q, the credit left after this cycle's
+  // take up to three, which is registered beside the counter.
   reg [AEG_CRD_W-1:0] credit_free[0:CREDITED-1];
+  reg [1:0] credit_low_q[0:CREDITED-1];
   reg [1:0] avail[0:CLASSES-1];
   reg [1:0] take_q[0:CREDITED-1];
   integer i;
@@ -255,9 +257,9 @@ module aeg_lnk_tx (
     for (i = 0; i < CREDITED; i = i + 1) begin
       credit_free[i] = credit_q[i] - {3'd0, take_q[i]};
     end
-    avail[CL_RD]  = min3({2'd0, rd_count}, credit_free[CL_RD]);
-    avail[CL_WB]  = min3({2'd0, wb_count}, credit_free[CL_WB]);
-    avail[CL_SNP] = min3({2'd0, snp_count}, credit_free[CL_SNP]);
+    avail[CL_RD]  = min3({2'd0, rd_count}, {3'd0, credit_low_q[CL_RD]});
+    avail[CL_WB]  = min3({2'd0, wb_count}, {3'd0, credit_low_q[CL_WB]});
+    avail[CL_SNP] = min3({2'd0, snp_count}, {3'd0, credit_low_q[CL_SNP]});
     avail[CL_RSP] = min3({2'd0, rsp_count}, 5'd3);
     avail[CL_DAT] = min3({3'd0, dat_count}, 5'd3);
   end
@@ -428,6 +430,7 @@ module aeg_lnk_tx (
   // credits, returns and checks
   reg [AEG_CRD_W:0] credit_sum[0:CREDITED-1];
   reg [AEG_CRD_W-1:0] credit_next[0:CREDITED-1];
+  reg [1:0] credit_low_next[0:CREDITED-1];
   reg [AEG_CRD_W-1:0] pending_next[0:CREDITED-1];
   reg [AEG_FLIT_CRD_RET_W-1:0] ret_in[0:CREDITED-1];
   reg [CREDITED-1:0] freed;
@@ -458,12 +461,16 @@ module aeg_lnk_tx (
         end
       end
     end
+    for (i = 0; i < CREDITED; i = i + 1) begin
+      credit_low_next[i] = min3(credit_next[i] - {3'd0, take[i]}, 5'd3);
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (i = 0; i < CREDITED; i = i + 1) begin
         credit_q[i]  <= {AEG_CRD_W{1'b0}};
+        credit_low_q[i] <= 2'd0;
         take_q[i]    <= 2'd0;
         grant_q[i]   <= {AEG_CRD_W{1'b0}};
         pending_q[i] <= {AEG_CRD_W{1'b0}};
@@ -471,6 +478,7 @@ module aeg_lnk_tx (
     end else begin
       for (i = 0; i < CREDITED; i = i + 1) begin
         credit_q[i]  <= credit_next[i];
+        credit_low_q[i] <= credit_low_next[i];
         take_q[i]    <= take[i];
         pending_q[i] <= pending_next[i];
       end
