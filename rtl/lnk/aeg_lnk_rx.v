@@ -188,16 +188,32 @@ module aeg_lnk_rx (
   assign ret_wb = flit_q[AEG_FLIT_CRD_WB_LSB+:AEG_FLIT_CRD_RET_W];
   assign ret_snp = flit_q[AEG_FLIT_CRD_SNP_LSB+:AEG_FLIT_CRD_RET_W];
 
-  // credited queues
+  // credited queues hold only the fields their messages use, because unused fields are sent
+  // as zero. the head is rebuilt in the slot format.
+  localparam RID_W = AEG_MSG_HID_LSB - AEG_MSG_RID_LSB;
+  localparam HID_W = AEG_MSG_SOC_LSB - AEG_MSG_HID_LSB;
+  localparam MASK_W = AEG_MSG_ST_LSB - AEG_MSG_SET_LSB;
+  localparam RD_W = 1 + AEG_LINE_W + RID_W + AEG_SOCK_W + MASK_W + 1;
+  localparam WB_W = AEG_LINE_W + RID_W + AEG_SOCK_W;
+  localparam SNP_W = 1 + AEG_LINE_W + HID_W + AEG_SOCK_W;
+
+  wire [AEG_LINE_W-1:0] msg_addr = msg[AEG_MSG_ADDR_LSB+:AEG_LINE_W];
+  wire [RID_W-1:0] msg_rid = msg[AEG_MSG_RID_LSB+:RID_W];
+  wire [HID_W-1:0] msg_hid = msg[AEG_MSG_HID_LSB+:HID_W];
+  wire [AEG_SOCK_W-1:0] msg_soc = msg[AEG_MSG_SOC_LSB+:AEG_SOCK_W];
+  wire [MASK_W-1:0] msg_set = msg[AEG_MSG_SET_LSB+:MASK_W];
+  wire msg_own = opc == AEG_MSG_RD_OWN;
+  wire msg_inv = opc == AEG_MSG_SNP_INV;
+
   // only the head entry leaves a receive queue
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [3*AEG_MSG_W-1:0] rd_heads;
-  wire [3*AEG_MSG_W-1:0] wb_heads;
-  wire [3*AEG_MSG_W-1:0] snp_heads;
+  wire [3*RD_W-1:0] rd_heads;
+  wire [3*WB_W-1:0] wb_heads;
+  wire [3*SNP_W-1:0] snp_heads;
   /* verilator lint_on UNUSEDSIGNAL */
 
   aeg_lnk_fifo #(
-      .WIDTH (AEG_MSG_W),
+      .WIDTH (RD_W),
       .DEPTH (AEG_CRD_RD),
       .ADDR_W(RD_ADDR_W),
       .PUSHES(1)
@@ -205,14 +221,14 @@ module aeg_lnk_rx (
       .clk(clk),
       .rst_n(rst_n),
       .push_valid(unpack && msg_rd && rd_fit),
-      .push_data(msg),
+      .push_data({msg[AEG_MSG_FLG], msg_set, msg_soc, msg_rid, msg_addr, msg_own}),
       .pop_count({1'b0, rd_pop}),
       .count(rd_count),
       .head_data(rd_heads)
   );
 
   aeg_lnk_fifo #(
-      .WIDTH (AEG_MSG_W),
+      .WIDTH (WB_W),
       .DEPTH (AEG_CRD_WB),
       .ADDR_W(WB_ADDR_W),
       .PUSHES(1)
@@ -220,14 +236,14 @@ module aeg_lnk_rx (
       .clk(clk),
       .rst_n(rst_n),
       .push_valid(unpack && msg_wb && wb_fit),
-      .push_data(msg),
+      .push_data({msg_soc, msg_rid, msg_addr}),
       .pop_count({1'b0, wb_pop}),
       .count(wb_count),
       .head_data(wb_heads)
   );
 
   aeg_lnk_fifo #(
-      .WIDTH (AEG_MSG_W),
+      .WIDTH (SNP_W),
       .DEPTH (AEG_CRD_SNP),
       .ADDR_W(SNP_ADDR_W),
       .PUSHES(1)
@@ -235,18 +251,45 @@ module aeg_lnk_rx (
       .clk(clk),
       .rst_n(rst_n),
       .push_valid(unpack && msg_snp && snp_fit),
-      .push_data(msg),
+      .push_data({msg_soc, msg_hid, msg_addr, msg_inv}),
       .pop_count({1'b0, snp_pop}),
       .count(snp_count),
       .head_data(snp_heads)
   );
 
+  wire [RD_W-1:0] rd_head = rd_heads[0+:RD_W];
+  wire [WB_W-1:0] wb_head = wb_heads[0+:WB_W];
+  wire [SNP_W-1:0] snp_head = snp_heads[0+:SNP_W];
+
   assign rd_valid = rd_count != {(RD_ADDR_W + 1) {1'b0}};
-  assign rd_msg = rd_heads[0+:AEG_MSG_W];
+  assign rd_msg = {
+    {(AEG_MSG_W - AEG_MSG_FLG - 1) {1'b0}},
+    rd_head[RD_W-1],
+    {(AEG_MSG_FLG - AEG_MSG_ST_LSB) {1'b0}},
+    rd_head[1+AEG_LINE_W+RID_W+:AEG_SOCK_W+MASK_W],
+    {HID_W{1'b0}},
+    rd_head[1+:AEG_LINE_W+RID_W],
+    rd_head[0] ? AEG_MSG_RD_OWN : AEG_MSG_RD_SHARED,
+    1'b1
+  };
   assign wb_valid = wb_count != {(WB_ADDR_W + 1) {1'b0}};
-  assign wb_msg = wb_heads[0+:AEG_MSG_W];
+  assign wb_msg = {
+    {(AEG_MSG_W - AEG_MSG_SET_LSB) {1'b0}},
+    wb_head[AEG_LINE_W+RID_W+:AEG_SOCK_W],
+    {HID_W{1'b0}},
+    wb_head[0+:AEG_LINE_W+RID_W],
+    AEG_MSG_WB_REQ,
+    1'b1
+  };
   assign snp_valid = snp_count != {(SNP_ADDR_W + 1) {1'b0}};
-  assign snp_msg = snp_heads[0+:AEG_MSG_W];
+  assign snp_msg = {
+    {(AEG_MSG_W - AEG_MSG_SET_LSB) {1'b0}},
+    snp_head[1+AEG_LINE_W+:HID_W+AEG_SOCK_W],
+    {RID_W{1'b0}},
+    snp_head[1+:AEG_LINE_W],
+    snp_head[0] ? AEG_MSG_SNP_INV : AEG_MSG_SNP_SHARED,
+    1'b1
+  };
 
   // responses and data for the home and the requester
   aeg_lnk_rxq u_rsp_queue (
