@@ -182,11 +182,31 @@ module aeg_lnk_rx (
   assign init_wb = flit_q[AEG_FLIT_INIT_WB_LSB+:AEG_CRD_W];
   assign init_snp = flit_q[AEG_FLIT_INIT_SNP_LSB+:AEG_CRD_W];
 
-  // credit returns, once per header
-  assign ret_valid = header_pop;
-  assign ret_rd = flit_q[AEG_FLIT_CRD_RD_LSB+:AEG_FLIT_CRD_RET_W];
-  assign ret_wb = flit_q[AEG_FLIT_CRD_WB_LSB+:AEG_FLIT_CRD_RET_W];
-  assign ret_snp = flit_q[AEG_FLIT_CRD_SNP_LSB+:AEG_FLIT_CRD_RET_W];
+  // credit returns, once per header, registered because the release of the header ends a
+  // long path through the unpacking step
+  reg ret_valid_q;
+  reg [AEG_FLIT_CRD_RET_W-1:0] ret_rd_q;
+  reg [AEG_FLIT_CRD_RET_W-1:0] ret_wb_q;
+  reg [AEG_FLIT_CRD_RET_W-1:0] ret_snp_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ret_valid_q <= 1'b0;
+      ret_rd_q <= {AEG_FLIT_CRD_RET_W{1'b0}};
+      ret_wb_q <= {AEG_FLIT_CRD_RET_W{1'b0}};
+      ret_snp_q <= {AEG_FLIT_CRD_RET_W{1'b0}};
+    end else begin
+      ret_valid_q <= header_pop;
+      ret_rd_q <= flit_q[AEG_FLIT_CRD_RD_LSB+:AEG_FLIT_CRD_RET_W];
+      ret_wb_q <= flit_q[AEG_FLIT_CRD_WB_LSB+:AEG_FLIT_CRD_RET_W];
+      ret_snp_q <= flit_q[AEG_FLIT_CRD_SNP_LSB+:AEG_FLIT_CRD_RET_W];
+    end
+  end
+
+  assign ret_valid = ret_valid_q;
+  assign ret_rd = ret_rd_q;
+  assign ret_wb = ret_wb_q;
+  assign ret_snp = ret_snp_q;
 
   // credited queues hold only the fields their messages use, because unused fields are sent
   // as zero. the head is rebuilt in the slot format.
