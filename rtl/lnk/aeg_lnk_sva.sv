@@ -107,6 +107,32 @@ module aeg_lnk_sva (
     end
   endgenerate
 
+  // queue bounds inside each port, read by hierarchical name from the bound scope
+  generate
+    for (p = 0; p < PORTS; p = p + 1) begin : g_queue
+      a_rsp_msgs :
+      assert property (@(posedge clk) disable iff (off)
+          aeg_lnk.g_port[p].u_rx.u_rsp_queue.count_q <= 3'd4);
+      a_rsp_lines :
+      assert property (@(posedge clk) disable iff (off)
+          aeg_lnk.g_port[p].u_rx.u_rsp_queue.lines_q <= 2'd3);
+      a_rsp_push_room :
+      assert property (@(posedge clk) disable iff (off)
+          aeg_lnk.g_port[p].u_rx.u_rsp_queue.push_valid |->
+          aeg_lnk.g_port[p].u_rx.u_rsp_queue.msg_room);
+      a_rsp_fill_line :
+      assert property (@(posedge clk) disable iff (off)
+          aeg_lnk.g_port[p].u_rx.u_rsp_queue.fill_valid |->
+          aeg_lnk.g_port[p].u_rx.u_rsp_queue.lines_q != 2'd0);
+      a_tx_skid_behind :
+      assert property (@(posedge clk) disable iff (off)
+          aeg_lnk.g_port[p].u_tx.skid_valid_q |-> lnk_tx_valid[p]);
+      a_tx_credit_free :
+      assert property (@(posedge clk) disable iff (off)
+          aeg_lnk.g_port[p].u_tx.credit_q[0] >= {3'd0, aeg_lnk.g_port[p].u_tx.take_q[0]});
+    end
+  endgenerate
+
   genvar s;
 
   // request room: a remote room bit promises acceptance, and every room bit holds until its
