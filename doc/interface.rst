@@ -291,9 +291,10 @@ Link layer
 Each link port carries 256-bit flits in each direction. A flit is a header flit,
 an initialization flit or a data flit. The transmit side sends at most one flit
 per cycle per port, and the link delivers the flits of one direction in order.
-The receive side sinks one flit per cycle per port. It may lower
-``lnk_rx_ready`` for a few cycles while its unpacking queue is full, but never
-because a message waits for a tracker or a credit.
+The receive side takes at most one flit per cycle per port and unpacks one
+message per cycle, so a header of several messages holds its port for as many
+cycles. It may lower ``lnk_rx_ready`` for a few cycles while its unpacking
+queue is full, but never because a message waits for a tracker or a credit.
 
 .. list-table:: Header flit
    :header-rows: 1

@@ -87,13 +87,52 @@ Link layer (aeg_lnk)
 --------------------
 
 Each transmit port stages messages per class (4 reads, 4 writebacks, 4
-snoops, 8 responses, 4 data messages) and fills a header with up to three of
-them, choosing classes in an order that rotates after each header. Credit
-returns ride on every header, and a credit-only header is sent whenever
-returns wait and no message can go. Each receive port unpacks one header flit
-per cycle into the credited queues and into two four-entry response queues,
-one for the home and one for the requester. Local and remote responses join
-the unit channels through a round-robin merge with one register.
+snoops, 4 responses and 2 data messages with their lines) and takes one
+message per class per cycle. The requester, home and snoop responder can
+offer a response or data message to the same port in one cycle, and a
+round-robin pick per class grants one of them. A header is filled with up to
+three messages, choosing classes in an order that rotates after each header.
+The slot positions of the five classes are computed in parallel from
+registered state only: the queue counts and, per credited class, the credit
+left after the previous take up to three, which is registered beside the
+credit counter. The counter itself is updated one cycle after the take, so
+neither path waits for the other. Credit returns ride on every header, and a
+credit-only header is sent whenever returns wait and no message can go. The
+flit register is followed by a skid register, so ``lnk_tx_ready`` steers
+only those two registers. The request room of a remote home is the not-full
+state of its read or writeback staging queue, and the room of the local home
+is a register set once the filter walk has finished.
+
+Each receive port takes flits into a register with a skid register beside
+it, so ``lnk_rx_ready`` comes from a register. A header is unpacked one
+message per cycle in slot order, and the flit is released with its last
+message, so a header of three messages holds the port for three cycles. Each
+message goes to the credited queue of its class (16 reads, 8 writebacks and
+16 snoops) or to the port's response queue, which holds 4 messages for the
+home and the requester and 3 lines. The credited queues keep only the fields
+that their messages use and rebuild the slot format at the head, because
+unused fields are sent as zero. A data message reserves a line when it is
+unpacked, and its two data flits fill that line in message order. A response
+waits for queue room, which always comes because the home and requester
+always take responses. A credited message never waits, and one that finds its
+queue full is dropped as a credit error. Credit returns reach the transmit
+side one cycle after their header is released. Local and remote responses
+join the unit channels through a round-robin merge with one register.
+
+.. list-table:: Link layer size and timing (``make synth``)
+   :header-rows: 1
+
+   * - Design
+     - Worst slack (ps)
+     - Cells
+   * - Queues that take up to three messages per cycle, class choice
+       through the credit update
+     - -203.0
+     - 144,736
+   * - Queues that take one message per cycle, class choice from
+       registered credit state
+     - 9.7
+     - 93,427
 
 Configuration (aeg_cfg)
 -----------------------
