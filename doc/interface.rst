@@ -298,9 +298,10 @@ Link layer
 Each link port carries 256-bit flits in each direction. A flit is a header flit,
 an initialization flit or a data flit. The transmit side sends at most one flit
 per cycle per port, and the link delivers the flits of one direction in order.
-The receive side sinks one flit per cycle per port. It may lower
-``lnk_rx_ready`` for a few cycles while its unpacking queue is full, but never
-because a message waits for a tracker or a credit.
+The receive side takes at most one flit per cycle per port and unpacks one
+message per cycle, so a header of several messages holds its port for as many
+cycles. It may lower ``lnk_rx_ready`` for a few cycles while its unpacking
+queue is full, but never because a message waits for a tracker or a credit.
 
 .. list-table:: Header flit
    :header-rows: 1
@@ -1265,7 +1266,10 @@ Request room
 ``aeg_lnk`` drives ``lnk_req_room`` (8 bits) from registers. Bit d is high
 when a read request for socket d offered on ``rqt_req`` in this cycle would be
 accepted, and bit 4+d likewise for a writeback request. The local socket's
-bits give the room of the loopback path into the home. ``aeg_rqt`` keeps one
+bits give the room of the loopback path into the home. That path holds no
+queue, so the local bits are high from the cycle after the filter walk has
+finished, and a local request may still wait on ``lnk_req_ready`` until the
+home takes it into a tracker. ``aeg_rqt`` keeps one
 request queue per home and offers a request only when its room bit is high, so
 a home without credits never holds back requests to the others. Only
 ``aeg_rqt`` takes request credits, so a room bit that was high stays high

@@ -119,8 +119,8 @@ module aeg_lnk (
   wire [AEG_PORTS-1:0] tx_rd_ready;
   wire [AEG_PORTS-1:0] tx_wb_ready;
   wire [AEG_PORTS-1:0] tx_snp_ready;
-  wire [AEG_PORTS-1:0] tx_rsp_ready;
-  wire [AEG_PORTS-1:0] tx_dat_ready;
+  wire [AEG_PORTS*UNITS-1:0] tx_rsp_grant;
+  wire [AEG_PORTS*UNITS-1:0] tx_dat_grant;
   wire [AEG_PORTS-1:0] rx_rd_valid;
   wire [AEG_PORTS-1:0] rx_wb_valid;
   wire [AEG_PORTS-1:0] rx_snp_valid;
@@ -134,10 +134,10 @@ module aeg_lnk (
   wire [AEG_PORTS*AEG_MSG_W-1:0] rx_rd_msg;
   wire [AEG_PORTS*AEG_MSG_W-1:0] rx_wb_msg;
   wire [AEG_PORTS*AEG_MSG_W-1:0] rx_snp_msg;
-  wire [AEG_PORTS*AEG_MSG_W-1:0] rx_hom_msg;
-  wire [AEG_PORTS*AEG_MSG_W-1:0] rx_rqt_msg;
-  wire [AEG_PORTS*AEG_DATA_W-1:0] rx_hom_data;
-  wire [AEG_PORTS*AEG_DATA_W-1:0] rx_rqt_data;
+  wire [AEG_PORTS-1:0] rx_rsp_valid;
+  wire [AEG_PORTS-1:0] rx_rsp_to_rqt;
+  wire [AEG_PORTS*AEG_MSG_W-1:0] rx_rsp_msg;
+  wire [AEG_PORTS*AEG_DATA_W-1:0] rx_rsp_data;
   wire [AEG_PORTS-1:0] err_rx_valid;
   wire [AEG_PORTS*AEG_ERR_W-1:0] err_rx_code;
   wire [AEG_PORTS*AEG_OPC_W-1:0] err_rx_opc;
@@ -194,8 +194,6 @@ module aeg_lnk (
       wire rd_push = rqt_req_valid && !req_local && (req_port == p) && !req_is_wb && tx_rd_ready[p];
       wire wb_push = rqt_req_valid && !req_local && (req_port == p) && req_is_wb && tx_wb_ready[p];
       wire snp_push = hom_snp_valid && !snp_local && (snp_port == p) && tx_snp_ready[p];
-      wire [UNITS-1:0] rsp_push = to_port & ~rsp_is_data & {UNITS{tx_rsp_ready[p]}};
-      wire [UNITS-1:0] dat_push = to_port & rsp_is_data & {UNITS{tx_dat_ready[p]}};
 
       assign rx_rd_pop[p]  = rx_rd_valid[p] && hom_rd_ready[peer];
       assign rx_wb_pop[p]  = rx_wb_valid[p] && hom_wb_ready[peer];
@@ -215,13 +213,13 @@ module aeg_lnk (
           .snp_push(snp_push),
           .snp_msg(hom_snp_msg),
           .snp_ready(tx_snp_ready[p]),
-          .rsp_push(rsp_push),
+          .rsp_offer(to_port & ~rsp_is_data),
+          .rsp_grant(tx_rsp_grant[p*UNITS+:UNITS]),
           .rsp_msg(rsp_msg),
-          .rsp_ready(tx_rsp_ready[p]),
-          .dat_push(dat_push),
+          .dat_offer(to_port & rsp_is_data),
+          .dat_grant(tx_dat_grant[p*UNITS+:UNITS]),
           .dat_msg(rsp_msg),
           .dat_data(rsp_data),
-          .dat_ready(tx_dat_ready[p]),
           .init_valid(init_valid),
           .init_rd(init_rd),
           .init_wb(init_wb),
@@ -267,14 +265,11 @@ module aeg_lnk (
           .snp_valid(rx_snp_valid[p]),
           .snp_pop(rx_snp_pop[p]),
           .snp_msg(rx_snp_msg[p*AEG_MSG_W+:AEG_MSG_W]),
-          .hom_valid(rx_hom_valid[p]),
-          .hom_pop(rx_hom_pop[p]),
-          .hom_msg(rx_hom_msg[p*AEG_MSG_W+:AEG_MSG_W]),
-          .hom_data(rx_hom_data[p*AEG_DATA_W+:AEG_DATA_W]),
-          .rqt_valid(rx_rqt_valid[p]),
-          .rqt_pop(rx_rqt_pop[p]),
-          .rqt_msg(rx_rqt_msg[p*AEG_MSG_W+:AEG_MSG_W]),
-          .rqt_data(rx_rqt_data[p*AEG_DATA_W+:AEG_DATA_W]),
+          .rsp_valid(rx_rsp_valid[p]),
+          .rsp_to_rqt(rx_rsp_to_rqt[p]),
+          .rsp_pop(rx_hom_pop[p] || rx_rqt_pop[p]),
+          .rsp_msg(rx_rsp_msg[p*AEG_MSG_W+:AEG_MSG_W]),
+          .rsp_data(rx_rsp_data[p*AEG_DATA_W+:AEG_DATA_W]),
           .err_valid(err_rx_valid[p]),
           .err_code(err_rx_code[p*AEG_ERR_W+:AEG_ERR_W]),
           .err_opc(err_rx_opc[p*AEG_OPC_W+:AEG_OPC_W]),
@@ -284,30 +279,56 @@ module aeg_lnk (
   endgenerate
 
   // request and snoop loopback, remote queue heads by source socket
+  // socket s is on port s when it is below this socket and on port s-1 above it, so each
+  // head is a two-way choice between fixed ports
   genvar s;
   generate
     for (s = 0; s < AEG_SOCKS; s = s + 1) begin : g_socket
+      localparam LOW_PORT = (s == 0) ? 0 : s - 1;
+      localparam HIGH_PORT = (s == AEG_PORTS) ? AEG_PORTS - 1 : s;
       wire self = socket_id == s;
-      wire [1:0] port = port_of(s[1:0], socket_id);
+      wire above = socket_id > s;
+      wire [AEG_MSG_W-1:0] rd_low = rx_rd_msg[LOW_PORT*AEG_MSG_W+:AEG_MSG_W];
+      wire [AEG_MSG_W-1:0] rd_high = rx_rd_msg[HIGH_PORT*AEG_MSG_W+:AEG_MSG_W];
+      wire [AEG_MSG_W-1:0] wb_low = rx_wb_msg[LOW_PORT*AEG_MSG_W+:AEG_MSG_W];
+      wire [AEG_MSG_W-1:0] wb_high = rx_wb_msg[HIGH_PORT*AEG_MSG_W+:AEG_MSG_W];
+      wire [AEG_MSG_W-1:0] snp_low = rx_snp_msg[LOW_PORT*AEG_MSG_W+:AEG_MSG_W];
+      wire [AEG_MSG_W-1:0] snp_high = rx_snp_msg[HIGH_PORT*AEG_MSG_W+:AEG_MSG_W];
 
       assign lnk_hom_rd_valid[s] = self ? (rqt_req_valid && req_local && !req_is_wb) :
-          rx_rd_valid[port];
+          above ? rx_rd_valid[HIGH_PORT] : rx_rd_valid[LOW_PORT];
       assign lnk_hom_rd_msg[s*AEG_MSG_W+:AEG_MSG_W] = self ? rqt_req_msg :
-          rx_rd_msg[port*AEG_MSG_W+:AEG_MSG_W];
+          above ? rd_high : rd_low;
       assign lnk_hom_wb_valid[s] = self ? (rqt_req_valid && req_local && req_is_wb) :
-          rx_wb_valid[port];
+          above ? rx_wb_valid[HIGH_PORT] : rx_wb_valid[LOW_PORT];
       assign lnk_hom_wb_msg[s*AEG_MSG_W+:AEG_MSG_W] = self ? rqt_req_msg :
-          rx_wb_msg[port*AEG_MSG_W+:AEG_MSG_W];
-      assign lnk_snp_valid[s] = self ? (hom_snp_valid && snp_local) : rx_snp_valid[port];
+          above ? wb_high : wb_low;
+      assign lnk_snp_valid[s] = self ? (hom_snp_valid && snp_local) :
+          above ? rx_snp_valid[HIGH_PORT] : rx_snp_valid[LOW_PORT];
       assign lnk_snp_msg[s*AEG_MSG_W+:AEG_MSG_W] = self ? hom_snp_msg :
-          rx_snp_msg[port*AEG_MSG_W+:AEG_MSG_W];
+          above ? snp_high : snp_low;
+    end
+  endgenerate
+
+  // ready of a remote destination, one-hot over the ports
+  wire [AEG_PORTS-1:0] req_port_hot;
+  wire [AEG_PORTS-1:0] snp_port_hot;
+
+  generate
+    for (p = 0; p < AEG_PORTS; p = p + 1) begin : g_port_hot
+      assign req_port_hot[p] = req_port == p;
+      assign snp_port_hot[p] = snp_port == p;
     end
   endgenerate
 
   assign lnk_req_ready = req_local ?
       (req_is_wb ? hom_wb_ready[socket_id] : hom_rd_ready[socket_id]) :
-      (req_is_wb ? tx_wb_ready[req_port] : tx_rd_ready[req_port]);
-  assign lnk_snp_ready = snp_local ? snp_in_ready[socket_id] : tx_snp_ready[snp_port];
+      |(req_port_hot & (req_is_wb ? tx_wb_ready : tx_rd_ready));
+  assign lnk_snp_ready = snp_local ? snp_in_ready[socket_id] : |(snp_port_hot & tx_snp_ready);
+
+  // one response queue per port feeds both merges
+  assign rx_hom_valid = rx_rsp_valid & ~rx_rsp_to_rqt;
+  assign rx_rqt_valid = rx_rsp_valid & rx_rsp_to_rqt;
 
   // responses and data into the home
   wire [HOM_SOURCES-1:0] hom_grant;
@@ -322,7 +343,7 @@ module aeg_lnk (
         rx_hom_valid, snp_rsp_valid && rsp_local[U_SNP], rqt_rsp_valid && rsp_local[U_RQT]
       }),
       .in_grant(hom_grant),
-      .in_msg({rx_hom_msg, snp_rsp_msg, rqt_rsp_msg}),
+      .in_msg({rx_rsp_msg, snp_rsp_msg, rqt_rsp_msg}),
       .in_src({
         socket_of(2'd2, socket_id),
         socket_of(2'd1, socket_id),
@@ -330,7 +351,7 @@ module aeg_lnk (
         socket_id,
         socket_id
       }),
-      .in_data({rx_hom_data, snp_rsp_data, rqt_rsp_data}),
+      .in_data({rx_rsp_data, snp_rsp_data, rqt_rsp_data}),
       .out_valid(lnk_hom_valid),
       .out_ready(hom_in_ready),
       .out_msg(lnk_hom_msg),
@@ -348,14 +369,14 @@ module aeg_lnk (
       .rst_n(rst_n),
       .in_valid({rx_rqt_valid, hom_rsp_valid && rsp_local[U_HOM]}),
       .in_grant(rqt_grant),
-      .in_msg({rx_rqt_msg, hom_rsp_msg}),
+      .in_msg({rx_rsp_msg, hom_rsp_msg}),
       .in_src({
         socket_of(2'd2, socket_id),
         socket_of(2'd1, socket_id),
         socket_of(2'd0, socket_id),
         socket_id
       }),
-      .in_data({rx_rqt_data, hom_rsp_data}),
+      .in_data({rx_rsp_data, hom_rsp_data}),
       .out_valid(lnk_rqt_valid),
       .out_ready(rqt_in_ready),
       .out_msg(lnk_rqt_msg),
@@ -365,11 +386,14 @@ module aeg_lnk (
 
   assign rx_rqt_pop = rqt_grant[RQT_SOURCES-1:1];
 
-  // readiness of the response sources
+  // readiness of the response sources, granted by the port of their destination
   generate
     for (u = 0; u < UNITS; u = u + 1) begin : g_ready
-      wire [1:0] port = rsp_port[u*2+:2];
-      assign rsp_ready[u] = rsp_is_data[u] ? tx_dat_ready[port] : tx_rsp_ready[port];
+      wire [AEG_PORTS-1:0] granted;
+      for (p = 0; p < AEG_PORTS; p = p + 1) begin : g_granted
+        assign granted[p] = tx_rsp_grant[p*UNITS+u] || tx_dat_grant[p*UNITS+u];
+      end
+      assign rsp_ready[u] = |granted;
     end
   endgenerate
 
@@ -435,6 +459,31 @@ module aeg_lnk (
   end
 
   // request room per home
-  assign lnk_req_room = {8{1'b1}};
+  // a remote home has room while its staging queue is not full, which only an accepted request
+  // fills. the loopback holds no queue, so the local bits are high once the filter walk is done
+  // and a local request waits on lnk_req_ready for a home tracker.
+  reg local_room_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      local_room_q <= 1'b0;
+    end else begin
+      local_room_q <= rfa_init_done;
+    end
+  end
+
+  generate
+    for (s = 0; s < AEG_SOCKS; s = s + 1) begin : g_room
+      localparam LOW_PORT = (s == 0) ? 0 : s - 1;
+      localparam HIGH_PORT = (s == AEG_PORTS) ? AEG_PORTS - 1 : s;
+      wire self = socket_id == s;
+      wire above = socket_id > s;
+
+      assign lnk_req_room[s] = self ? local_room_q :
+          above ? tx_rd_ready[HIGH_PORT] : tx_rd_ready[LOW_PORT];
+      assign lnk_req_room[AEG_SOCKS+s] = self ? local_room_q :
+          above ? tx_wb_ready[HIGH_PORT] : tx_wb_ready[LOW_PORT];
+    end
+  endgenerate
 
 endmodule
