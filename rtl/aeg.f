@@ -13,8 +13,12 @@ rtl/rqt/aeg_rqt_cam.v
 rtl/rqt/aeg_rqt_dep.v
 rtl/rqt/aeg_rqt_lbuf.v
 rtl/rqt/aeg_rqt_ops.v
+rtl/rqt/aeg_rqt_pool.v
+rtl/rqt/aeg_rqt_rx.v
 rtl/rqt/aeg_rqt_trk.v
 rtl/rqt/aeg_rqt_tx.v
+rtl/rqt/aeg_rqt_wake.v
+rtl/rqt/aeg_rqt_wbs.v
 rtl/hom/aeg_hom.v
 rtl/hom/aeg_hom_arb.v
 rtl/hom/aeg_hom_blt.v

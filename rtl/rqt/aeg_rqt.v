@@ -88,9 +88,9 @@ module aeg_rqt (
     output wire [511:0] rqt_rsp_data,
     input wire lnk_rqt_valid,
     output wire rqt_in_ready,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // a completion names its tracker, so the source and address are not needed
     input wire [79:0] lnk_rqt_msg,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // a completion names its tracker, so the source is not needed
     input wire [1:0] lnk_rqt_src,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [511:0] lnk_rqt_data,
@@ -127,47 +127,12 @@ module aeg_rqt (
   localparam ROWS = AEG_RQT_ROWS;
   localparam LINE_W = AEG_LINE_W;
   localparam SOCKS = AEG_SOCKS;
-  localparam CNT_W = 8;
-  localparam TICK_W = 7;
   localparam REGION_LSB = AEG_LA_BANK_LSB;
   localparam BANKSET_W = AEG_BANK_W + AEG_SET_W;
 
   localparam [1:0] KIND_RD = 2'd0;
   localparam [1:0] KIND_WB = 2'd1;
   localparam [1:0] KIND_BV = 2'd2;
-
-
-  localparam [CNT_W-1:0] POOL = N;
-  localparam [CNT_W-1:0] WB_RSV = AEG_RQT_WB_RSV;
-  localparam [CNT_W-1:0] BV_RSV = AEG_RQT_BIV_RSV;
-  localparam [CNT_W-1:0] ONE = 8'd1;
-
-  function [ID_W-1:0] encode;
-    input [N-1:0] onehot;
-    integer k;
-    begin
-      encode = {ID_W{1'b0}};
-      for (k = 0; k < N; k = k + 1) begin
-        if (onehot[k]) begin
-          encode = encode | k[ID_W-1:0];
-        end
-      end
-    end
-  endfunction
-
-  // lowest set bit, with a log-depth prefix or
-  function [N-1:0] lowest;
-    input [N-1:0] vec;
-    integer d;
-    reg [N-1:0] acc;
-    begin
-      acc = vec;
-      for (d = 1; d < N; d = d + d) begin
-        acc = acc | (acc << d);
-      end
-      lowest = vec & ~(acc << 1);
-    end
-  endfunction
 
   // home socket from pa[s+1:s], which is line address bit s-6
   localparam [5:0] LINE_SHIFT = 6'd6;
@@ -186,16 +151,6 @@ module aeg_rqt (
         end
       end
       home_of = map[{sel, 1'b0}+:2];
-    end
-  endfunction
-
-  function [N-1:0] reverse;
-    input [N-1:0] vec;
-    integer k;
-    begin
-      for (k = 0; k < N; k = k + 1) begin
-        reverse[k] = vec[N-1-k];
-      end
     end
   endfunction
 
@@ -254,135 +209,81 @@ module aeg_rqt (
 
   wire init = rfa_init_done;
 
-  // pool accounting
-  reg [CNT_W-1:0] cnt_rd_q;
-  reg [CNT_W-1:0] cnt_wb_q;
-  reg [CNT_W-1:0] cnt_bv_q;
-
-  // a source that draws beyond the reserves must leave one for each other such source
-  function [2:0] rooms;
-    input [CNT_W-1:0] rd;
-    input [CNT_W-1:0] wb;
-    input [CNT_W-1:0] bv;
-    reg [CNT_W-1:0] free;
-    reg [CNT_W-1:0] wb_left;
-    reg [CNT_W-1:0] bv_left;
-    reg [CNT_W-1:0] over;
-    reg wb_done;
-    reg bv_done;
-    begin
-      free = POOL - rd - wb - bv;
-      wb_left = (wb < WB_RSV) ? WB_RSV - wb : {CNT_W{1'b0}};
-      bv_left = (bv < BV_RSV) ? BV_RSV - bv : {CNT_W{1'b0}};
-      over = free - wb_left - bv_left;
-      wb_done = (wb_left == {CNT_W{1'b0}});
-      bv_done = (bv_left == {CNT_W{1'b0}});
-      rooms[2] = (over >= ONE + {7'd0, wb_done} + {7'd0, bv_done});
-      rooms[1] = (free > bv_left);
-      rooms[0] = !bv_done || (over >= ONE + {7'd0, wb_done});
-    end
-  endfunction
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  // read by the bound checker only
-  wire [CNT_W-1:0] free_cnt = POOL - cnt_rd_q - cnt_wb_q - cnt_bv_q;
-  wire [CNT_W-1:0] wb_need = (cnt_wb_q < WB_RSV) ? WB_RSV - cnt_wb_q : {CNT_W{1'b0}};
-  wire [CNT_W-1:0] bv_need = (cnt_bv_q < BV_RSV) ? BV_RSV - cnt_bv_q : {CNT_W{1'b0}};
-  wire [2:0] room_now = rooms(cnt_rd_q, cnt_wb_q, cnt_bv_q);
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // room is registered from the counts after this cycle's acceptances, built for
-  // every mix of them. retirements of this cycle are seen one cycle later,
-  // which only withholds room.
-  reg [2:0] room_q;
-  wire [3*8-1:0] room_opt;
-  genvar m;
-  generate
-    for (m = 0; m < 8; m = m + 1) begin : g_room
-      assign room_opt[m*3+:3] = rooms(
-          cnt_rd_q + {7'd0, m[2]}, cnt_wb_q + {7'd0, m[1]}, cnt_bv_q + {7'd0, m[0]}
-      );
-    end
-  endgenerate
-
-  wire rd_room = room_q[2];
-  wire wb_room = room_q[1];
-  wire bv_room = room_q[0];
-
+  // allocation and pool reserves
   wire hold_busy;
-  assign llc_req_ready = init && cfg_req_enable && rd_room;
-  assign llc_wb_ready  = init && wb_room && !hold_busy;
-  assign rqt_rsv_ready = init && bv_room;
+  wire rd_acc;
+  wire wb_acc;
+  wire [ID_W-1:0] rd_id;
+  wire [ID_W-1:0] wb_id;
+  wire [N-1:0] alloc_rd;
+  wire [N-1:0] alloc_wb;
+  wire [N-1:0] alloc_bv;
+  wire done_any;
+  wire [N-1:0] ec_retire;
+  wire [N-1:0] wbd_retire;
+  wire [N-1:0] fin_clean;
+  wire fresh_rd_q;
+  wire fresh_wb_q;
+  wire fresh_bv_q;
+  wire [ID_W-1:0] fresh_rd_id_q;
+  wire [ID_W-1:0] fresh_wb_id_q;
+  wire [ID_W-1:0] fresh_bv_id_q;
+  wire [N-1:0] fresh_rd_oh_q;
+  wire [N-1:0] fresh_wb_oh_q;
+  wire [N-1:0] fresh_bv_oh_q;
+  wire [LINE_W-1:0] fresh_rd_addr_q;
+  wire [LINE_W-1:0] fresh_wb_addr_q;
+  wire [LINE_W-1:0] fresh_bv_addr_q;
 
-  wire rd_acc = llc_req_valid && llc_req_ready;
-  wire wb_acc = llc_wb_valid && llc_wb_ready;
-  wire bv_acc = biv_rsv_valid && rqt_rsv_ready;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      room_q <= 3'b111;
-    end else begin
-      room_q <= room_opt[{rd_acc, wb_acc, bv_acc}*3+:3];
-    end
-  end
-
-  // free tracker picks, distinct whenever their sources may accept together
-  wire [N-1:0] free_vec = ~trk_vld;
-  wire [N-1:0] wb_pick_oh = lowest(free_vec);
-  wire [N-1:0] rd_pick_oh = lowest(free_vec & ~wb_pick_oh);
-  wire [N-1:0] bv_pick_oh = reverse(lowest(reverse(free_vec)));
-  wire [ID_W-1:0] wb_id = encode(wb_pick_oh);
-  wire [ID_W-1:0] rd_id = encode(rd_pick_oh);
-  wire [ID_W-1:0] bv_id = encode(bv_pick_oh);
-  assign rqt_rsv_id = bv_id;
-
-  wire [N-1:0] alloc_rd = rd_acc ? rd_pick_oh : {N{1'b0}};
-  wire [N-1:0] alloc_wb = wb_acc ? wb_pick_oh : {N{1'b0}};
-  wire [N-1:0] alloc_bv = bv_acc ? bv_pick_oh : {N{1'b0}};
-
-  // line search of new trackers, the cycle after acceptance
-  reg fresh_rd_q;
-  reg fresh_wb_q;
-  reg fresh_bv_q;
-  reg [ID_W-1:0] fresh_rd_id_q;
-  reg [ID_W-1:0] fresh_wb_id_q;
-  reg [ID_W-1:0] fresh_bv_id_q;
-  reg [N-1:0] fresh_rd_oh_q;
-  reg [N-1:0] fresh_wb_oh_q;
-  reg [N-1:0] fresh_bv_oh_q;
-  reg [LINE_W-1:0] fresh_rd_addr_q;
-  reg [LINE_W-1:0] fresh_wb_addr_q;
-  reg [LINE_W-1:0] fresh_bv_addr_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fresh_rd_q <= 1'b0;
-      fresh_wb_q <= 1'b0;
-      fresh_bv_q <= 1'b0;
-      fresh_rd_id_q <= {ID_W{1'b0}};
-      fresh_wb_id_q <= {ID_W{1'b0}};
-      fresh_bv_id_q <= {ID_W{1'b0}};
-      fresh_rd_oh_q <= {N{1'b0}};
-      fresh_wb_oh_q <= {N{1'b0}};
-      fresh_bv_oh_q <= {N{1'b0}};
-    end else begin
-      fresh_rd_q <= rd_acc;
-      fresh_wb_q <= wb_acc;
-      fresh_bv_q <= bv_acc;
-      fresh_rd_id_q <= rd_id;
-      fresh_wb_id_q <= wb_id;
-      fresh_bv_id_q <= bv_id;
-      fresh_rd_oh_q <= alloc_rd;
-      fresh_wb_oh_q <= alloc_wb;
-      fresh_bv_oh_q <= alloc_bv;
-    end
-  end
-
-  always @(posedge clk) begin
-    fresh_rd_addr_q <= llc_req_addr;
-    fresh_wb_addr_q <= llc_wb_addr;
-    fresh_bv_addr_q <= biv_rsv_addr;
-  end
+  aeg_rqt_pool #(
+      .N(N),
+      .ID_W(ID_W),
+      .LINE_W(LINE_W),
+      .CNT_W(8),
+      .WB_RSV(AEG_RQT_WB_RSV),
+      .BV_RSV(AEG_RQT_BIV_RSV)
+  ) u_pool (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init(init),
+      .cfg_req_enable(cfg_req_enable),
+      .llc_req_valid(llc_req_valid),
+      .llc_req_ready(llc_req_ready),
+      .llc_req_addr(llc_req_addr),
+      .llc_wb_valid(llc_wb_valid),
+      .llc_wb_ready(llc_wb_ready),
+      .llc_wb_addr(llc_wb_addr),
+      .biv_rsv_valid(biv_rsv_valid),
+      .rqt_rsv_ready(rqt_rsv_ready),
+      .biv_rsv_addr(biv_rsv_addr),
+      .hold_busy(hold_busy),
+      .trk_vld(trk_vld),
+      .rd_acc(rd_acc),
+      .wb_acc(wb_acc),
+      .rd_id(rd_id),
+      .wb_id(wb_id),
+      .bv_id(rqt_rsv_id),
+      .alloc_rd(alloc_rd),
+      .alloc_wb(alloc_wb),
+      .alloc_bv(alloc_bv),
+      .rd_done(done_any),
+      .wb_done(|ec_retire),
+      .wb_data_done(|(wbd_retire & is_wb)),
+      .bv_done(|fin_clean),
+      .bv_data_done(|(wbd_retire & is_bv)),
+      .fresh_rd_q(fresh_rd_q),
+      .fresh_wb_q(fresh_wb_q),
+      .fresh_bv_q(fresh_bv_q),
+      .fresh_rd_id_q(fresh_rd_id_q),
+      .fresh_wb_id_q(fresh_wb_id_q),
+      .fresh_bv_id_q(fresh_bv_id_q),
+      .fresh_rd_oh_q(fresh_rd_oh_q),
+      .fresh_wb_oh_q(fresh_wb_oh_q),
+      .fresh_bv_oh_q(fresh_bv_oh_q),
+      .fresh_rd_addr_q(fresh_rd_addr_q),
+      .fresh_wb_addr_q(fresh_wb_addr_q),
+      .fresh_bv_addr_q(fresh_bv_addr_q)
+  );
 
   wire [N-1:0] retire_vec;
   wire [N-1:0] dep_any;
@@ -447,8 +348,8 @@ module aeg_rqt (
   wire [N-1:0] wake_set_hit;
   wire [N-1:0] wbq_line;
 
-  reg wake_valid_q;
-  reg [BANKSET_W-1:0] wake_bankset_q;
+  wire wake_valid_q;
+  wire [BANKSET_W-1:0] wake_bankset_q;
 
   aeg_rqt_cam #(
       .N(N),
@@ -522,84 +423,95 @@ module aeg_rqt (
   wire res_direct = res_send && !fixpend_any_q;
 
   // park wake-ups
-  reg [TICK_W-1:0] tick_q;
-  wire tick = &tick_q;
+  wire tick;
   wire res_wake_now = rfa_res_wake || biv_slot_freed ||
       (wake_valid_q && (wake_bankset_q == rfa_res_addr[REGION_LSB+:BANKSET_W]));
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tick_q <= {TICK_W{1'b0}};
-    end else begin
-      tick_q <= tick_q + 1'b1;
-    end
-  end
 
   // completions and writeback grants
-  wire in_fire = lnk_rqt_valid && rqt_in_ready;
-  wire [AEG_OPC_W-1:0] in_opc = lnk_rqt_msg[AEG_MSG_OPC_LSB+:AEG_OPC_W];
-  wire [ID_W-1:0] in_rid = lnk_rqt_msg[AEG_MSG_RID_LSB+:ID_W];
-  wire [AEG_HOM_W-1:0] in_hid = lnk_rqt_msg[AEG_MSG_HID_LSB+:AEG_HOM_W];
-  wire [SOCKS-1:0] in_set = lnk_rqt_msg[AEG_MSG_SET_LSB+:SOCKS];
-  wire [1:0] in_st = lnk_rqt_msg[AEG_MSG_ST_LSB+:2];
-  wire [N-1:0] in_oh = decode(in_rid);
-  wire [N-1:0] cd_oh = (in_fire && (in_opc == AEG_MSG_COMP_DATA)) ? in_oh & in_comp & is_rd :
-      {N{1'b0}};
-  wire [N-1:0] wg_oh = (in_fire && (in_opc == AEG_MSG_WB_GO)) ? in_oh & in_comp & ~is_rd :
-      {N{1'b0}};
-  // a mark taken in the cycle the completion arrives still drops it
-  wire [N-1:0] cd_marked = trk_mark | mark_set;
-  wire [N-1:0] cd_keep = cd_oh & ~cd_marked;
-  wire [N-1:0] cd_drop = cd_oh & cd_marked;
-  assign rqt_in_ready = init;
+  wire [ID_W-1:0] in_rid;
+  wire [AEG_HOM_W-1:0] in_hid;
+  wire [SOCKS-1:0] in_set;
+  wire [1:0] in_st;
+  wire [N-1:0] cd_keep;
+  wire [N-1:0] cd_drop;
+  wire [N-1:0] wg_oh;
 
-  reg [31:0] rqt_replay_count;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rqt_replay_count <= 32'd0;
-    end else if (|cd_drop) begin
-      rqt_replay_count <= rqt_replay_count + 32'd1;
-    end
-  end
+  aeg_rqt_rx #(
+      .N(N),
+      .ID_W(ID_W),
+      .MSG_W(AEG_MSG_W),
+      .SOCKS(SOCKS),
+      .HID_W(AEG_HOM_W)
+  ) u_rx (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init(init),
+      .lnk_rqt_valid(lnk_rqt_valid),
+      .rqt_in_ready(rqt_in_ready),
+      .lnk_rqt_msg(lnk_rqt_msg),
+      .in_comp(in_comp),
+      .is_rd(is_rd),
+      .trk_mark(trk_mark),
+      .mark_set(mark_set),
+      .in_rid(in_rid),
+      .in_hid(in_hid),
+      .in_set(in_set),
+      .in_st(in_st),
+      .cd_keep(cd_keep),
+      .cd_drop(cd_drop),
+      .wg_oh(wg_oh)
+  );
 
-  // back-invalidation outcomes, one cycle after the llc answer reaches aeg_biv.
-  // a snoop answer for the same line comes at least one cycle later on the llc
-  // port, so its writeback search still meets this outcome or its tracker.
-  reg fin_valid_q;
-  reg [ID_W-1:0] fin_id_q;
-  reg fin_dirty_q;
-  reg [AEG_DATA_W-1:0] fin_data_q;
+  // back-invalidation outcomes and the writeback search
+  wire fin_valid_q;
+  wire [ID_W-1:0] fin_id_q;
+  wire fin_dirty_q;
+  wire [AEG_DATA_W-1:0] fin_data_q;
+  wire [N-1:0] fin_dirty;
+  wire wbq_fire;
+  wire wbq_hit;
+  wire wbq_old_hit;
+  wire [ID_W-1:0] wbq_old_id;
+  wire [N-1:0] give_oh;
+  wire give_new;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fin_valid_q <= 1'b0;
-      fin_id_q <= {ID_W{1'b0}};
-      fin_dirty_q <= 1'b0;
-    end else begin
-      fin_valid_q <= biv_fin_valid;
-      fin_id_q <= biv_fin_id;
-      fin_dirty_q <= biv_fin_dirty;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (biv_fin_valid && biv_fin_dirty) begin
-      fin_data_q <= biv_fin_data;
-    end
-  end
-
-  wire [N-1:0] fin_oh = fin_valid_q ? decode(fin_id_q) & in_bivw : {N{1'b0}};
-  wire [N-1:0] fin_dirty = fin_dirty_q ? fin_oh : {N{1'b0}};
-  wire [N-1:0] fin_clean = fin_dirty_q ? {N{1'b0}} : fin_oh;
-
-  // writeback search, the line is taken by the first snoop that finds it
-  wire wbq_fire = snp_wbq_valid && rqt_wbq_ready;
-  wire [N-1:0] wbq_cand = wbq_line & ((trk_vld & trk_dirty & ~trk_given) | fin_dirty);
-  wire [N-1:0] wbq_pick = lowest(wbq_cand);
-  wire wbq_old_hit = |wbq_cand;
-  wire wbq_new_hit = wb_acc && (llc_wb_opc == AEG_LLC_WB_DIRTY) && (llc_wb_addr == snp_wbq_addr);
-  wire [N-1:0] give_oh = wbq_fire ? wbq_pick : {N{1'b0}};
-  wire give_new = wbq_fire && !wbq_old_hit && wbq_new_hit;
+  aeg_rqt_wbs #(
+      .N(N),
+      .ID_W(ID_W),
+      .LINE_W(LINE_W),
+      .DATA_W(AEG_DATA_W)
+  ) u_wbs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .biv_fin_valid(biv_fin_valid),
+      .biv_fin_id(biv_fin_id),
+      .biv_fin_dirty(biv_fin_dirty),
+      .biv_fin_data(biv_fin_data),
+      .in_bivw(in_bivw),
+      .fin_valid_q(fin_valid_q),
+      .fin_id_q(fin_id_q),
+      .fin_dirty_q(fin_dirty_q),
+      .fin_data_q(fin_data_q),
+      .fin_dirty(fin_dirty),
+      .fin_clean(fin_clean),
+      .snp_wbq_valid(snp_wbq_valid),
+      .rqt_wbq_ready(rqt_wbq_ready),
+      .snp_wbq_addr(snp_wbq_addr),
+      .wbq_line(wbq_line),
+      .trk_vld(trk_vld),
+      .trk_dirty(trk_dirty),
+      .trk_given(trk_given),
+      .wb_acc(wb_acc),
+      .llc_wb_dirty(llc_wb_opc == AEG_LLC_WB_DIRTY),
+      .llc_wb_addr(llc_wb_addr),
+      .wbq_fire(wbq_fire),
+      .wbq_hit(wbq_hit),
+      .wbq_old_hit(wbq_old_hit),
+      .wbq_old_id(wbq_old_id),
+      .give_oh(give_oh),
+      .give_new(give_new)
+  );
 
   // line buffers
   wire [N-1:0] fill_load;
@@ -649,8 +561,8 @@ module aeg_rqt (
       .wb_rdata(wb_rdata),
       .wbq_push(wbq_fire),
       .wbq_push_id(snp_wbq_id),
-      .wbq_push_hit(wbq_old_hit || wbq_new_hit),
-      .wbq_push_row(wbq_old_hit ? encode(wbq_pick) : wb_id),
+      .wbq_push_hit(wbq_hit),
+      .wbq_push_row(wbq_old_hit ? wbq_old_id : wb_id),
       .wbq_ready(rqt_wbq_ready),
       .wbq_out_valid(rqt_wbq_valid),
       .wbq_out_id(rqt_wbq_id),
@@ -804,69 +716,36 @@ module aeg_rqt (
   wire [N-1:0] rsp_fire_oh = rsp_fire ? decode(rsp_fire_id) : {N{1'b0}};
   wire [N-1:0] fill_fire_oh = fill_fire ? decode(fill_fire_id) : {N{1'b0}};
 
-  // one read retires per cycle, and its set is woken
-  wire done_any;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // the set is taken with the one-hot pick
-  wire [ID_W-1:0] done_id;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // retirements and wake events
   wire [N-1:0] done_oh;
 
-  aeg_rr_pick #(
+  aeg_rqt_wake #(
       .N(N),
-      .W(ID_W)
-  ) u_done_rr (
+      .ID_W(ID_W),
+      .LINE_W(LINE_W),
+      .REGION_LSB(REGION_LSB),
+      .BANKSET_W(BANKSET_W),
+      .TICK_W(7)
+  ) u_wake (
       .clk(clk),
       .rst_n(rst_n),
-      .req(in_done),
-      .advance(1'b1),
-      .any(done_any),
-      .idx(done_id),
-      .onehot(done_oh)
+      .in_done(in_done),
+      .trk_addr(trk_addr),
+      .done_any(done_any),
+      .done_oh(done_oh),
+      .wake_valid_q(wake_valid_q),
+      .wake_bankset_q(wake_bankset_q),
+      .tick(tick)
   );
-
-  reg [BANKSET_W-1:0] done_bankset;
-  integer b;
-  always @(*) begin
-    done_bankset = {BANKSET_W{1'b0}};
-    for (b = 0; b < N; b = b + 1) begin
-      done_bankset = done_bankset |
-          (trk_addr[b*LINE_W+REGION_LSB+:BANKSET_W] & {BANKSET_W{done_oh[b]}});
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wake_valid_q   <= 1'b0;
-      wake_bankset_q <= {BANKSET_W{1'b0}};
-    end else begin
-      wake_valid_q <= done_any;
-      if (done_any) begin
-        wake_bankset_q <= done_bankset;
-      end
-    end
-  end
 
   assign rqt_wake_valid = wake_valid_q;
   assign rqt_wake_bank  = wake_bankset_q[AEG_BANK_W-1:0];
   assign rqt_wake_set   = wake_bankset_q[AEG_BANK_W+:AEG_SET_W];
 
   wire ec_res = res_ours && (rfa_res_type == AEG_OP_EVICT_CLEAN);
-  wire [N-1:0] ec_retire = ec_res ? res_oh : {N{1'b0}};
-  wire [N-1:0] wbd_retire = rsp_fire_oh & in_wbdw;
+  assign ec_retire  = ec_res ? res_oh : {N{1'b0}};
+  assign wbd_retire = rsp_fire_oh & in_wbdw;
   assign retire_vec = done_oh | ec_retire | wbd_retire | fin_clean;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cnt_rd_q <= {CNT_W{1'b0}};
-      cnt_wb_q <= {CNT_W{1'b0}};
-      cnt_bv_q <= {CNT_W{1'b0}};
-    end else begin
-      cnt_rd_q <= cnt_rd_q + {7'd0, rd_acc} - {7'd0, done_any};
-      cnt_wb_q <= cnt_wb_q + {7'd0, wb_acc} - {7'd0, |ec_retire} - {7'd0, |(wbd_retire & is_wb)};
-      cnt_bv_q <= cnt_bv_q + {7'd0, bv_acc} - {7'd0, |fin_clean} - {7'd0, |(wbd_retire & is_bv)};
-    end
-  end
 
   // home socket of each source, stored at acceptance
   wire [1:0] rd_home = home_of(llc_req_addr, cfg_home_shift, cfg_home_map);

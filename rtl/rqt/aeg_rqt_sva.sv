@@ -189,4 +189,14 @@ module aeg_rqt_sva (
 
 endmodule
 
-bind aeg_rqt aeg_rqt_sva u_sva (.*);
+bind aeg_rqt aeg_rqt_sva u_sva (
+    .cnt_rd_q(u_pool.cnt_rd_q),
+    .cnt_wb_q(u_pool.cnt_wb_q),
+    .cnt_bv_q(u_pool.cnt_bv_q),
+    .free_cnt(u_pool.free_cnt),
+    .wb_need (u_pool.wb_need),
+    .bv_need (u_pool.bv_need),
+    .room_q  (u_pool.room_q),
+    .room_now(u_pool.room_now),
+    .*
+);

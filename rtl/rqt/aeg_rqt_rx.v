@@ -1,0 +1,71 @@
+module aeg_rqt_rx #(
+    parameter N = 96,
+    parameter ID_W = 7,
+    parameter MSG_W = 80,
+    parameter SOCKS = 4,
+    parameter HID_W = 6
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire init,
+
+    // completions and writeback grants
+    input wire lnk_rqt_valid,
+    output wire rqt_in_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // a completion names its tracker, so the address is not needed
+    input wire [MSG_W-1:0] lnk_rqt_msg,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // tracker states
+    input wire [N-1:0] in_comp,
+    input wire [N-1:0] is_rd,
+    input wire [N-1:0] trk_mark,
+    input wire [N-1:0] mark_set,
+
+    output wire [ID_W-1:0] in_rid,
+    output wire [HID_W-1:0] in_hid,
+    output wire [SOCKS-1:0] in_set,
+    output wire [1:0] in_st,
+    output wire [N-1:0] cd_keep,
+    output wire [N-1:0] cd_drop,
+    output wire [N-1:0] wg_oh
+);
+
+  `include "aeg_defs.vh"
+
+  function [N-1:0] decode;
+    input [ID_W-1:0] id;
+    begin
+      decode = {{(N - 1) {1'b0}}, 1'b1} << id;
+    end
+  endfunction
+
+  wire in_fire = lnk_rqt_valid && rqt_in_ready;
+  wire [AEG_OPC_W-1:0] in_opc = lnk_rqt_msg[AEG_MSG_OPC_LSB+:AEG_OPC_W];
+  assign in_rid = lnk_rqt_msg[AEG_MSG_RID_LSB+:ID_W];
+  assign in_hid = lnk_rqt_msg[AEG_MSG_HID_LSB+:HID_W];
+  assign in_set = lnk_rqt_msg[AEG_MSG_SET_LSB+:SOCKS];
+  assign in_st  = lnk_rqt_msg[AEG_MSG_ST_LSB+:2];
+
+  wire [N-1:0] in_oh = decode(in_rid);
+  wire [N-1:0] cd_oh = (in_fire && (in_opc == AEG_MSG_COMP_DATA)) ? in_oh & in_comp & is_rd :
+      {N{1'b0}};
+  assign wg_oh = (in_fire && (in_opc == AEG_MSG_WB_GO)) ? in_oh & in_comp & ~is_rd : {N{1'b0}};
+
+  // a mark taken in the cycle the completion arrives still drops it
+  wire [N-1:0] cd_marked = trk_mark | mark_set;
+  assign cd_keep = cd_oh & ~cd_marked;
+  assign cd_drop = cd_oh & cd_marked;
+  assign rqt_in_ready = init;
+
+  reg [31:0] rqt_replay_count;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rqt_replay_count <= 32'd0;
+    end else if (|cd_drop) begin
+      rqt_replay_count <= rqt_replay_count + 32'd1;
+    end
+  end
+
+endmodule
