@@ -30,3 +30,4 @@ grep -v -e '^aeg_' -e '^unit ' "$out/summary.txt"
   echo "unit worst_slack_ps cells area_um2 depth"
   join -a 1 <(grep '^aeg_' "$out/summary.txt" | sort) <(sort "$out/depth.txt")
 } | column -t
+column -t "$out/unit_tns.txt"

@@ -115,6 +115,24 @@ foreach unit [concat $units top] {
   }
   set slack [worst_slack_of $pins]
   puts $report [format "aeg_%s %.1f %d %.1f" $unit $slack $unit_cells($unit) $unit_area($unit)]
+  set unit_pins($unit) $pins
+}
+close $report
+
+# total negative slack of the endpoints in each unit
+set report [open $out_dir/unit_tns.txt w]
+puts $report "unit tns_ps failing_endpoints"
+foreach unit [concat $units top] {
+  set tns 0.0
+  set failing 0
+  foreach pin $unit_pins($unit) {
+    set pin_slack [get_property $pin slack_max]
+    if {$pin_slack < 0} {
+      set tns [expr {$tns + $pin_slack}]
+      incr failing
+    }
+  }
+  puts $report [format "aeg_%s %.1f %d" $unit $tns $failing]
 }
 close $report
 
@@ -126,6 +144,7 @@ foreach unit $units {
   puts "worst path aeg_$unit"
   if {[llength $unit_ends($unit)] > 0} {
     report_checks -to $unit_ends($unit) -path_count 1
+    report_checks -to $unit_ends($unit) -path_count 10 -format end
   } else {
     report_checks -through [get_cells -quiet u_$unit/*] -path_count 1
   }
