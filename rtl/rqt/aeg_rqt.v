@@ -523,7 +523,7 @@ module aeg_rqt (
   wire wb_written;
   wire [ID_W-1:0] wb_written_row;
   wire rsp_free;
-  wire rsp_grant;
+  wire rsp_port_ok;
   wire rsp_read;
   wire [ID_W-1:0] rsp_row;
   wire [N-1:0] wbd_data = in_wbd & ~trk_given & trk_dok;
@@ -557,7 +557,7 @@ module aeg_rqt (
       .rsp_wants(rsp_wants),
       .rsp_read(rsp_read),
       .rsp_row(rsp_row),
-      .rsp_grant(rsp_grant),
+      .rsp_port_ok(rsp_port_ok),
       .wb_rdata(wb_rdata),
       .wbq_push(wbq_fire),
       .wbq_push_id(snp_wbq_id),
@@ -686,7 +686,7 @@ module aeg_rqt (
       .rsp_cand(rsp_cand),
       .rsp_is_wbd(in_wbd),
       .rsp_free(rsp_free),
-      .rsp_grant(rsp_grant),
+      .rsp_port_ok(rsp_port_ok),
       .rsp_read(rsp_read),
       .rsp_row(rsp_row),
       .wb_rdata(wb_rdata),

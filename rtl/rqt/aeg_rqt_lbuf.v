@@ -32,7 +32,7 @@ module aeg_rqt_lbuf #(
     input wire rsp_wants,
     input wire rsp_read,
     input wire [ROW_W-1:0] rsp_row,
-    output wire rsp_grant,
+    output wire rsp_port_ok,
     output wire [DATA_W-1:0] wb_rdata,
 
     // writeback search answers
@@ -121,7 +121,8 @@ module aeg_rqt_lbuf #(
   wire [ROWS-1:0] ok_rows = {{(ROWS - N) {1'b0}}, data_ok};
   wire wbq_wants = head_valid && head_hit && ok_rows[head_row];
   wire wbq_grant = wbq_wants && (!rsp_wants || prio_wbq_q);
-  assign rsp_grant = rsp_wants && (!wbq_wants || !prio_wbq_q);
+  // offered to responses from registered state, so it stays off the tracker picks
+  assign rsp_port_ok = !(prio_wbq_q && head_valid && head_hit);
 
   wire head_pop = head_valid && (!head_hit || wbq_grant);
   wire wb_read = wbq_grant || rsp_read;

@@ -134,6 +134,23 @@ module aeg_rqt_ops #(
   localparam REC_SSET = REC_MPRES + SOCKS;
   localparam REC_ADDR = REC_SSET + SOCKS;
 
+  // candidates are registered, less the one taken in the same cycle
+  reg [N-1:0] req_ready_q;
+  reg [N-1:0] rpl_ready_q;
+  reg [N-1:0] mrg_ready_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_ready_q <= {N{1'b0}};
+      rpl_ready_q <= {N{1'b0}};
+      mrg_ready_q <= {N{1'b0}};
+    end else begin
+      req_ready_q <= req_cand & ~req_load;
+      rpl_ready_q <= rpl_cand & ~rpl_load;
+      mrg_ready_q <= mrg_cand & ~mrg_load;
+    end
+  end
+
   // first lookups
   reg req_valid_q;
   reg [OP_W-1:0] req_op_q;
@@ -157,7 +174,7 @@ module aeg_rqt_ops #(
   ) u_req_rr (
       .clk(clk),
       .rst_n(rst_n),
-      .req(req_cand),
+      .req(req_ready_q),
       .advance(pick_cand),
       .any(req_any),
       .idx(req_pick),
@@ -242,7 +259,7 @@ module aeg_rqt_ops #(
   ) u_rpl_rr (
       .clk(clk),
       .rst_n(rst_n),
-      .req(rpl_cand),
+      .req(rpl_ready_q),
       .advance(rpl_free),
       .any(rpl_any),
       .idx(rpl_pick),
@@ -297,7 +314,7 @@ module aeg_rqt_ops #(
   ) u_mrg_rr (
       .clk(clk),
       .rst_n(rst_n),
-      .req(mrg_cand),
+      .req(mrg_ready_q),
       .advance(mrg_free),
       .any(mrg_any),
       .idx(mrg_pick),

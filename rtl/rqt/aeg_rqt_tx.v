@@ -43,7 +43,7 @@ module aeg_rqt_tx #(
     input wire [N-1:0] rsp_cand,
     input wire [N-1:0] rsp_is_wbd,
     output wire rsp_free,
-    input wire rsp_grant,
+    input wire rsp_port_ok,
     output wire rsp_read,
     output wire [ID_W-1:0] rsp_row,
     input wire [DATA_W-1:0] wb_rdata,
@@ -175,6 +175,24 @@ module aeg_rqt_tx #(
   assign res_held = direct && !req_ready;
 
   wire req_free = !req_valid_q || req_ready;
+
+  // candidates are registered, less the one taken in the same cycle
+  reg [N-1:0] send_ready_q;
+  reg [N-1:0] rsp_ready_q;
+  reg [N-1:0] fill_ready_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      send_ready_q <= {N{1'b0}};
+      rsp_ready_q  <= {N{1'b0}};
+      fill_ready_q <= {N{1'b0}};
+    end else begin
+      send_ready_q <= send_cand & ~send_load;
+      rsp_ready_q  <= rsp_cand & ~rsp_load;
+      fill_ready_q <= fill_cand & ~fill_load;
+    end
+  end
+
   wire send_any;
   wire [ID_W-1:0] send_pick;
   wire [N-1:0] send_pick_oh;
@@ -186,7 +204,7 @@ module aeg_rqt_tx #(
   ) u_send_rr (
       .clk(clk),
       .rst_n(rst_n),
-      .req(send_cand),
+      .req(send_ready_q),
       .advance(send_take),
       .any(send_any),
       .idx(send_pick),
@@ -248,13 +266,17 @@ module aeg_rqt_tx #(
   wire [N-1:0] rsp_pick_oh;
   wire rsp_take;
 
+  // writeback data waits for the read port, other responses never do
+  wire [N-1:0] rsp_reader = rsp_is_wbd & ~trk_given;
+  wire [N-1:0] rsp_req = rsp_ready_q & ~(rsp_reader &{N{!rsp_port_ok}});
+
   aeg_rr_pick #(
       .N(N),
       .W(ID_W)
   ) u_rsp_rr (
       .clk(clk),
       .rst_n(rst_n),
-      .req(rsp_cand),
+      .req(rsp_req),
       .advance(rsp_take),
       .any(rsp_any),
       .idx(rsp_pick),
@@ -277,9 +299,8 @@ module aeg_rqt_tx #(
       rsp_pick_wbd && rsp_pick_given
   );
 
-  // a pick that reads the buffer waits for the read port
   wire rsp_pick_read = rsp_pick_wbd && !rsp_pick_given;
-  assign rsp_take = rsp_free && rsp_any && (!rsp_pick_read || rsp_grant);
+  assign rsp_take = rsp_free && rsp_any;
   assign rsp_read = rsp_take && rsp_pick_read;
   assign rsp_row  = rsp_pick;
 
@@ -340,7 +361,7 @@ module aeg_rqt_tx #(
   ) u_fill_rr (
       .clk(clk),
       .rst_n(rst_n),
-      .req(fill_cand),
+      .req(fill_ready_q),
       .advance(fill_take),
       .any(fill_any),
       .idx(fill_pick),

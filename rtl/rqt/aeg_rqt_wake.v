@@ -29,13 +29,24 @@ module aeg_rqt_wake #(
   wire [ID_W-1:0] done_id;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // finished reads are registered, less the one retired in the same cycle
+  reg [N-1:0] done_ready_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_ready_q <= {N{1'b0}};
+    end else begin
+      done_ready_q <= in_done & ~done_oh;
+    end
+  end
+
   aeg_rr_pick #(
       .N(N),
       .W(ID_W)
   ) u_done_rr (
       .clk(clk),
       .rst_n(rst_n),
-      .req(in_done),
+      .req(done_ready_q),
       .advance(1'b1),
       .any(done_any),
       .idx(done_id),
