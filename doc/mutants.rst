@@ -20,7 +20,10 @@ add rows. The runner finds each line by its text, nearest to the recorded
 number, so edits elsewhere in a file do not move a fault.
 
 Rows 9 and 27 left the table when a timing change removed their lines, and
-rows 31 and 32 were drawn to replace them.
+rows 31 and 32 were drawn to replace them. Row 16 (the requester's request
+register leaving reset valid) left the table when the single request register
+was replaced by one request head per home and class, which removed its line.
+No replacement has been drawn for it yet.
 
 ``make mutants`` runs every row whose fault is caught against its test. A
 fault counts as caught when the test reports FAIL or an assertion fires. A

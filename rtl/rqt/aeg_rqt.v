@@ -73,9 +73,7 @@ module aeg_rqt (
     // messages
     output wire rqt_req_valid,
     input wire lnk_req_ready,
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire [7:0] lnk_req_room,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire rqt_err_valid,
     output wire [3:0] rqt_err_code,
     output wire [31:0] rqt_err_info,
@@ -669,6 +667,7 @@ module aeg_rqt (
       .trk_gst(trk_gst),
       .trk_given(trk_given),
       .send_cand(in_send),
+      .req_room(lnk_req_room),
       .res_send(res_direct),
       .res_id(rfa_res_id),
       .res_own(rfa_res_type == AEG_OP_RD_OWN),

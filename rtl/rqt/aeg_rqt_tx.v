@@ -24,6 +24,7 @@ module aeg_rqt_tx #(
 
     // requests, with a direct path for a lookup that just finished
     input wire [N-1:0] send_cand,
+    input wire [2*SOCKS-1:0] req_room,
     input wire res_send,
     input wire [ID_W-1:0] res_id,
     input wire res_own,
@@ -102,6 +103,8 @@ module aeg_rqt_tx #(
   localparam RSP_W = 2 + LINE_W + AEG_HOM_W + 2;
   localparam FILL_W = LINE_W + 2;
   localparam REC_W = RSP_W;
+  localparam SLOTS = 2 * SOCKS;
+  localparam SLOT_W = 3;
 
   wire [N*REC_W-1:0] send_rec;
   wire [N*REC_W-1:0] rsp_rec;
@@ -148,34 +151,6 @@ module aeg_rqt_tx #(
   localparam [AEG_HOM_W-1:0] NO_HID = {AEG_HOM_W{1'b0}};
   localparam [ID_W-1:0] NO_RID = {ID_W{1'b0}};
 
-  // requests
-  reg req_valid_q;
-  reg [MSG_W-1:0] req_msg_q;
-  reg [1:0] req_dst_q;
-  reg [ID_W-1:0] req_id_q;
-
-  wire [MSG_W-1:0] res_msg = msg_record(
-      res_own ? AEG_MSG_RD_OWN : AEG_MSG_RD_SHARED,
-      res_addr,
-      res_id,
-      NO_HID,
-      socket_id,
-      res_sset,
-      1'b0
-  );
-  wire [1:0] res_dst = home_rows[res_id*2+:2];
-
-  wire direct = !req_valid_q && res_send;
-  assign req_valid = req_valid_q || res_send;
-  assign req_msg = req_valid_q ? req_msg_q : res_msg;
-  assign req_dst = req_valid_q ? req_dst_q : res_dst;
-  assign send_fire = req_valid_q && req_ready;
-  assign send_fire_id = req_id_q;
-  assign res_sent = direct && req_ready;
-  assign res_held = direct && !req_ready;
-
-  wire req_free = !req_valid_q || req_ready;
-
   // candidates are registered, less the one taken in the same cycle
   reg [N-1:0] send_ready_q;
   reg [N-1:0] rsp_ready_q;
@@ -193,10 +168,28 @@ module aeg_rqt_tx #(
     end
   end
 
+  // request heads, one per home and class, slot {writeback, home}
+  reg [SLOTS-1:0] head_valid_q;
+  reg [MSG_W-1:0] head_msg_q[0:SLOTS-1];
+  reg [ID_W-1:0] head_id_q[0:SLOTS-1];
+
+  // a request offered and not taken is held here until it is taken
+  reg lock_valid_q;
+  reg [MSG_W-1:0] lock_msg_q;
+  reg [1:0] lock_dst_q;
+  reg [ID_W-1:0] lock_id_q;
+
+  // a tracker bids only while the head of its home and class is free
+  wire [N-1:0] slot_free;
+  generate
+    for (i = 0; i < N; i = i + 1) begin : g_slot
+      assign slot_free[i] = !head_valid_q[{trk_wb[i], trk_home[i*2+:2]}];
+    end
+  endgenerate
+
   wire send_any;
   wire [ID_W-1:0] send_pick;
   wire [N-1:0] send_pick_oh;
-  wire send_take = req_free && !res_held && send_any;
 
   aeg_rr_pick #(
       .N(N),
@@ -204,8 +197,8 @@ module aeg_rqt_tx #(
   ) u_send_rr (
       .clk(clk),
       .rst_n(rst_n),
-      .req(send_ready_q),
-      .advance(send_take),
+      .req(send_ready_q & slot_free),
+      .advance(send_any),
       .any(send_any),
       .idx(send_pick),
       .onehot(send_pick_oh)
@@ -225,31 +218,87 @@ module aeg_rqt_tx #(
       (pick_own ? AEG_MSG_RD_OWN : AEG_MSG_RD_SHARED);
   wire [SOCKS-1:0] pick_set = pick_wb ? NO_SOCKS : pick_sset;
   wire pick_flg = !pick_wb && pick_replay;
+  wire [SLOT_W-1:0] pick_slot = {pick_wb, pick_home};
+
+  assign send_load = send_any ? send_pick_oh : {N{1'b0}};
+
+  // heads whose home has room, taken round-robin
+  wire [SLOTS-1:0] head_ok = head_valid_q & req_room;
+  wire head_any;
+  wire [SLOT_W-1:0] head_pick;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the head is taken by its index
+  wire [SLOTS-1:0] head_pick_oh;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire sel_head = !lock_valid_q && head_any;
+
+  aeg_rr_pick #(
+      .N(SLOTS),
+      .W(SLOT_W)
+  ) u_head_rr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(head_ok),
+      .advance(sel_head),
+      .any(head_any),
+      .idx(head_pick),
+      .onehot(head_pick_oh)
+  );
+
+  // a lookup result goes out at once when nothing waits before it
+  wire [MSG_W-1:0] res_msg = msg_record(
+      res_own ? AEG_MSG_RD_OWN : AEG_MSG_RD_SHARED,
+      res_addr,
+      res_id,
+      NO_HID,
+      socket_id,
+      res_sset,
+      1'b0
+  );
+  wire [1:0] res_dst = home_rows[res_id*2+:2];
+  wire sel_direct = !lock_valid_q && !head_any && res_send && req_room[{1'b0, res_dst}];
+
+  assign req_valid = lock_valid_q || sel_head || sel_direct;
+  assign req_msg   = lock_valid_q ? lock_msg_q : (sel_head ? head_msg_q[head_pick] : res_msg);
+  assign req_dst   = lock_valid_q ? lock_dst_q : (sel_head ? head_pick[1:0] : res_dst);
+  wire [ID_W-1:0] req_id = lock_valid_q ? lock_id_q : (sel_head ? head_id_q[head_pick] : res_id);
+
+  assign send_fire = (lock_valid_q || sel_head) && req_ready;
+  assign send_fire_id = req_id;
+  assign res_sent = sel_direct && req_ready;
+  assign res_held = sel_direct && !req_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      req_valid_q <= 1'b0;
-      req_msg_q <= {MSG_W{1'b0}};
-      req_dst_q <= 2'd0;
-      req_id_q <= {ID_W{1'b0}};
-    end else if (res_held) begin
-      req_valid_q <= 1'b1;
-      req_msg_q <= res_msg;
-      req_dst_q <= res_dst;
-      req_id_q <= res_id;
-    end else if (req_free) begin
-      req_valid_q <= send_any;
+      head_valid_q <= {SLOTS{1'b0}};
+      lock_valid_q <= 1'b0;
+      lock_msg_q <= {MSG_W{1'b0}};
+      lock_dst_q <= 2'd0;
+      lock_id_q <= {ID_W{1'b0}};
+    end else begin
+      if (sel_head) begin
+        head_valid_q[head_pick] <= 1'b0;
+      end
       if (send_any) begin
-        req_msg_q <= msg_record(
-            pick_opc, pick_addr, send_pick, NO_HID, socket_id, pick_set, pick_flg
-        );
-        req_dst_q <= pick_home;
-        req_id_q <= send_pick;
+        head_valid_q[pick_slot] <= 1'b1;
+      end
+      lock_valid_q <= req_valid && !req_ready;
+      if (req_valid) begin
+        lock_msg_q <= req_msg;
+        lock_dst_q <= req_dst;
+        lock_id_q  <= req_id;
       end
     end
   end
 
-  assign send_load = send_take ? send_pick_oh : {N{1'b0}};
+  always @(posedge clk) begin
+    if (send_any) begin
+      head_msg_q[pick_slot] <= msg_record(
+          pick_opc, pick_addr, send_pick, NO_HID, socket_id, pick_set, pick_flg
+      );
+      head_id_q[pick_slot] <= send_pick;
+    end
+  end
 
   // completion acks and writeback data
   reg rsp_valid_q;
