@@ -23,7 +23,10 @@ Rows 9 and 27 left the table when a timing change removed their lines, and
 rows 31 and 32 were drawn to replace them. Row 16 (the requester's request
 register leaving reset valid) left the table when the single request register
 was replaced by one request head per home and class, which removed its line.
-No replacement has been drawn for it yet.
+No replacement has been drawn for it yet. Row 24 (the request op channel
+leaving reset valid) survived until the requester's checker gained the rule
+that a lookup op is offered only for a tracker that waits for it, and
+``top/latency`` now catches it.
 
 ``make mutants`` runs every row whose fault is caught against its test. A
 fault counts as caught when the test reports FAIL or an assertion fires. A
@@ -32,7 +35,7 @@ build error or a wall-clock time-out is not a catch.
 Survivors
 ---------
 
-Nine faults survive the tests as they stand. Each is either a gap in the
+Eight faults survive the tests as they stand. Each is either a gap in the
 tests, listed here and in the known issues of the README, or equivalent.
 
 .. list-table:: Surviving faults
@@ -84,11 +87,6 @@ tests, listed here and in the known issues of the README, or equivalent.
      - A memory write of writeback tracker 48 also marks read tracker 48
      - Equivalent by inspection (read trackers are 0 to 47, so the write is
        out of range and changes nothing). Not proved.
-   * - 24
-     - aeg_rqt
-     - The request op channel leaves reset valid
-     - Gap. The tests pass with it. No check forbids an op before
-       initialization.
 
 Deliberate test bugs
 --------------------

@@ -87,10 +87,7 @@ module aeg_rqt (
     input wire lnk_rqt_valid,
     output wire rqt_in_ready,
     input wire [79:0] lnk_rqt_msg,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // a completion names its tracker, so the source is not needed
     input wire [1:0] lnk_rqt_src,
-    /* verilator lint_on UNUSEDSIGNAL */
     input wire [511:0] lnk_rqt_data,
 
     // writeback search
@@ -185,6 +182,7 @@ module aeg_rqt (
   wire [N-1:0] in_line;
   // read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
+  wire [N-1:0] in_offer;
   wire [N-1:0] in_pipe;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [N-1:0] in_mrgw;
@@ -440,7 +438,8 @@ module aeg_rqt (
       .ID_W(ID_W),
       .MSG_W(AEG_MSG_W),
       .SOCKS(SOCKS),
-      .HID_W(AEG_HOM_W)
+      .HID_W(AEG_HOM_W),
+      .ERR_W(AEG_ERR_W)
   ) u_rx (
       .clk(clk),
       .rst_n(rst_n),
@@ -448,6 +447,7 @@ module aeg_rqt (
       .lnk_rqt_valid(lnk_rqt_valid),
       .rqt_in_ready(rqt_in_ready),
       .lnk_rqt_msg(lnk_rqt_msg),
+      .lnk_rqt_src(lnk_rqt_src),
       .in_comp(in_comp),
       .is_rd(is_rd),
       .trk_mark(trk_mark),
@@ -458,7 +458,10 @@ module aeg_rqt (
       .in_st(in_st),
       .cd_keep(cd_keep),
       .cd_drop(cd_drop),
-      .wg_oh(wg_oh)
+      .wg_oh(wg_oh),
+      .rqt_err_valid(rqt_err_valid),
+      .rqt_err_code(rqt_err_code),
+      .rqt_err_info(rqt_err_info)
   );
 
   // back-invalidation outcomes and the writeback search
@@ -825,6 +828,7 @@ module aeg_rqt (
           .dok_set(dok_set[i]),
           .vld_q(trk_vld[i]),
           .in_line(in_line[i]),
+          .in_offer(in_offer[i]),
           .in_pipe(in_pipe[i]),
           .in_wake(in_wake[i]),
           .in_send(in_send[i]),
@@ -871,10 +875,5 @@ module aeg_rqt (
   assign rqt_read_active = |(trk_vld & is_rd);
   assign rqt_epoch_active[0] = |(trk_vld & ~trk_epoch);
   assign rqt_epoch_active[1] = |(trk_vld & trk_epoch);
-
-  // unexpected messages
-  assign rqt_err_valid = 1'b0;
-  assign rqt_err_code = 4'd0;
-  assign rqt_err_info = 32'd0;
 
 endmodule

@@ -3,7 +3,8 @@ module aeg_rqt_rx #(
     parameter ID_W = 7,
     parameter MSG_W = 80,
     parameter SOCKS = 4,
-    parameter HID_W = 6
+    parameter HID_W = 6,
+    parameter ERR_W = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -13,9 +14,10 @@ module aeg_rqt_rx #(
     input wire lnk_rqt_valid,
     output wire rqt_in_ready,
     /* verilator lint_off UNUSEDSIGNAL */
-    // a completion names its tracker, so the address is not needed
+    // the error report keeps only the low address bits
     input wire [MSG_W-1:0] lnk_rqt_msg,
     /* verilator lint_on UNUSEDSIGNAL */
+    input wire [1:0] lnk_rqt_src,
 
     // tracker states
     input wire [N-1:0] in_comp,
@@ -29,7 +31,12 @@ module aeg_rqt_rx #(
     output wire [1:0] in_st,
     output wire [N-1:0] cd_keep,
     output wire [N-1:0] cd_drop,
-    output wire [N-1:0] wg_oh
+    output wire [N-1:0] wg_oh,
+
+    // unexpected messages
+    output reg rqt_err_valid,
+    output reg [ERR_W-1:0] rqt_err_code,
+    output reg [31:0] rqt_err_info
 );
 
   `include "aeg_defs.vh"
@@ -48,16 +55,37 @@ module aeg_rqt_rx #(
   assign in_set = lnk_rqt_msg[AEG_MSG_SET_LSB+:SOCKS];
   assign in_st  = lnk_rqt_msg[AEG_MSG_ST_LSB+:2];
 
+  wire in_cd = in_fire && (in_opc == AEG_MSG_COMP_DATA);
+  wire in_wg = in_fire && (in_opc == AEG_MSG_WB_GO);
   wire [N-1:0] in_oh = decode(in_rid);
-  wire [N-1:0] cd_oh = (in_fire && (in_opc == AEG_MSG_COMP_DATA)) ? in_oh & in_comp & is_rd :
-      {N{1'b0}};
-  assign wg_oh = (in_fire && (in_opc == AEG_MSG_WB_GO)) ? in_oh & in_comp & ~is_rd : {N{1'b0}};
+  wire [N-1:0] cd_oh = in_cd ? in_oh & in_comp & is_rd : {N{1'b0}};
+  assign wg_oh = in_wg ? in_oh & in_comp & ~is_rd : {N{1'b0}};
 
   // a mark taken in the cycle the completion arrives still drops it
   wire [N-1:0] cd_marked = trk_mark | mark_set;
   assign cd_keep = cd_oh & ~cd_marked;
   assign cd_drop = cd_oh & cd_marked;
   assign rqt_in_ready = init;
+
+  // a message that no tracker waits for is dropped and reported
+  localparam ERR_ADDR_W = 22;
+  localparam [ERR_W-1:0] ERR_CODE = AEG_ERR_UNEXPECTED;
+
+  wire unexpected = (in_cd || in_wg) && !(|cd_oh) && !(|wg_oh);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rqt_err_valid <= 1'b0;
+      rqt_err_code  <= {ERR_W{1'b0}};
+      rqt_err_info  <= 32'd0;
+    end else begin
+      rqt_err_valid <= unexpected;
+      if (unexpected) begin
+        rqt_err_code <= ERR_CODE;
+        rqt_err_info <= {lnk_rqt_msg[AEG_MSG_ADDR_LSB+:ERR_ADDR_W], ERR_CODE, in_opc, lnk_rqt_src};
+      end
+    end
+  end
 
   reg [31:0] rqt_replay_count;
   always @(posedge clk or negedge rst_n) begin

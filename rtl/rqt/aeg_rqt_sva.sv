@@ -33,9 +33,17 @@ module aeg_rqt_sva (
     input wire [66:0] rqt_mrg_op,
     input wire lnk_rqt_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    // only the opcode and tracker are checked
+    // the report keeps the low address bits
     input wire [79:0] lnk_rqt_msg,
     /* verilator lint_on UNUSEDSIGNAL */
+    input wire [1:0] lnk_rqt_src,
+    input wire rqt_err_valid,
+    input wire [3:0] rqt_err_code,
+    input wire [31:0] rqt_err_info,
+    input wire [95:0] cd_keep,
+    input wire [95:0] cd_drop,
+    input wire [95:0] wg_oh,
+    input wire [95:0] in_offer,
     input wire biv_fin_valid,
     input wire [6:0] biv_fin_id,
     input wire fin_valid_q,
@@ -118,17 +126,38 @@ module aeg_rqt_sva (
       rqt_mrg_op
   ));
 
-  // completions and grants only for a tracker that waits for them
+  // a completion or grant that no tracker waits for is reported and changes nothing
+  localparam [3:0] ERR_UNEXPECTED = 4'd2;
   wire [3:0] in_opc = lnk_rqt_msg[4:1];
   wire [6:0] in_rid = lnk_rqt_msg[53:47];
+  wire [127:0] comp_rows = {32'd0, in_comp};
+  wire [127:0] rd_rows = {32'd0, is_rd};
+  wire in_taken = lnk_rqt_valid && rqt_in_ready;
+  wire in_waited = comp_rows[in_rid] && ((in_opc == MSG_COMP_DATA) == rd_rows[in_rid]);
+  wire in_unexpected = in_taken && ((in_opc == MSG_COMP_DATA) || (in_opc == MSG_WB_GO)) &&
+      !in_waited;
+  wire [31:0] in_info = {lnk_rqt_msg[26:5], ERR_UNEXPECTED, in_opc, lnk_rqt_src};
 
-  a_comp_data_expected :
+  a_unexpected_reported :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lnk_rqt_valid && (in_opc == MSG_COMP_DATA) |-> in_comp[in_rid] && is_rd[in_rid]);
+      in_unexpected |=> rqt_err_valid && (rqt_err_code == ERR_UNEXPECTED) &&
+      (rqt_err_info == $past(
+      in_info
+  )));
 
-  a_wb_go_expected :
+  a_unexpected_dropped :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lnk_rqt_valid && (in_opc == MSG_WB_GO) |-> in_comp[in_rid] && !is_rd[in_rid]);
+      in_unexpected |-> (cd_keep == 96'd0) && (cd_drop == 96'd0) && (wg_oh == 96'd0));
+
+  a_error_only_unexpected :
+  assert property (@(posedge clk) disable iff (!rst_n) !in_unexpected |=> !rqt_err_valid);
+
+  // a lookup is offered only for a tracker that waits for it
+  wire [  6:0] op_id = rqt_req_op[52:46];
+  wire [127:0] offer_rows = {32'd0, in_offer};
+
+  a_req_op_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) rqt_req_op_valid |-> offer_rows[op_id]);
 
   // a back-invalidation outcome is taken the cycle after it is presented
   a_fin_expected :

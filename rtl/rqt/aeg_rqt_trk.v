@@ -77,6 +77,7 @@ module aeg_rqt_trk #(
 
     output reg vld_q,
     output wire in_line,
+    output wire in_offer,
     output wire in_pipe,
     output wire in_wake,
     output wire in_send,
@@ -366,6 +367,7 @@ module aeg_rqt_trk #(
   assign fixpend_next = !alloc && (mrg_done ? (!fix_q && (late_socks != NO_SOCKS)) : fix_now);
 
   assign in_line = vld_q && (st_q == ST_LINE);
+  assign in_offer = vld_q && (st_q == ST_OFFER);
   assign in_pipe = vld_q && (st_q == ST_PIPE);
   assign in_wake = vld_q && (st_q == ST_WAKE);
   assign in_send = vld_q && (st_q == ST_SEND);
