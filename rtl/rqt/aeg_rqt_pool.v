@@ -61,6 +61,9 @@ module aeg_rqt_pool #(
   localparam [CNT_W-1:0] BV_KEEP = BV_RSV;
   localparam [CNT_W-1:0] ONE = 1;
   localparam [CNT_W-1:0] ZERO = 0;
+  localparam [N-1:0] FIRST = {{(N - 1) {1'b0}}, 1'b1};
+  localparam [N-1:0] SECOND = {{(N - 2) {1'b0}}, 2'b10};
+  localparam [N-1:0] LAST = {1'b1, {(N - 1) {1'b0}}};
 
   function [ID_W-1:0] encode;
     input [N-1:0] onehot;
@@ -186,18 +189,34 @@ module aeg_rqt_pool #(
     end
   end
 
-  // free tracker picks, distinct whenever their sources may accept together
-  wire [N-1:0] free_vec = ~trk_vld;
-  wire [N-1:0] wb_pick_oh = lowest(free_vec);
-  wire [N-1:0] rd_pick_oh = lowest(free_vec & ~wb_pick_oh);
-  wire [N-1:0] bv_pick_oh = reverse(lowest(reverse(free_vec)));
-  assign wb_id = encode(wb_pick_oh);
-  assign rd_id = encode(rd_pick_oh);
-  assign bv_id = encode(bv_pick_oh);
+  // free tracker picks, distinct whenever their sources may accept together.
+  // they are registered from the trackers free after this cycle's acceptances,
+  // the same set that the registered room counts.
+  reg  [N-1:0] wb_pick_q;
+  reg  [N-1:0] rd_pick_q;
+  reg  [N-1:0] bv_pick_q;
+  wire [N-1:0] free_next = ~trk_vld & ~alloc_rd & ~alloc_wb & ~alloc_bv;
+  wire [N-1:0] wb_next = lowest(free_next);
 
-  assign alloc_rd = rd_acc ? rd_pick_oh : {N{1'b0}};
-  assign alloc_wb = wb_acc ? wb_pick_oh : {N{1'b0}};
-  assign alloc_bv = bv_acc ? bv_pick_oh : {N{1'b0}};
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_pick_q <= FIRST;
+      rd_pick_q <= SECOND;
+      bv_pick_q <= LAST;
+    end else begin
+      wb_pick_q <= wb_next;
+      rd_pick_q <= lowest(free_next & ~wb_next);
+      bv_pick_q <= reverse(lowest(reverse(free_next)));
+    end
+  end
+
+  assign wb_id = encode(wb_pick_q);
+  assign rd_id = encode(rd_pick_q);
+  assign bv_id = encode(bv_pick_q);
+
+  assign alloc_rd = rd_acc ? rd_pick_q : {N{1'b0}};
+  assign alloc_wb = wb_acc ? wb_pick_q : {N{1'b0}};
+  assign alloc_bv = bv_acc ? bv_pick_q : {N{1'b0}};
 
   // new trackers for the line search
   always @(posedge clk or negedge rst_n) begin
