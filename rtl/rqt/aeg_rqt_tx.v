@@ -300,15 +300,23 @@ module aeg_rqt_tx #(
     end
   end
 
-  // completion acks and writeback data
+  // completion acks and writeback data, an output register and a skid register.
+  // the link's ready is late, so a pick waits only for an empty skid register.
   reg rsp_valid_q;
   reg [MSG_W-1:0] rsp_msg_q;
   reg [1:0] rsp_dst_q;
   reg [ID_W-1:0] rsp_id_q;
   reg rsp_from_buf_q;
   reg [DATA_W-1:0] rsp_data_q;
+  reg skid_valid_q;
+  reg [MSG_W-1:0] skid_msg_q;
+  reg [1:0] skid_dst_q;
+  reg [ID_W-1:0] skid_id_q;
+  reg skid_from_buf_q;
+  reg [DATA_W-1:0] skid_data_q;
 
-  assign rsp_free = !rsp_valid_q || rsp_ready;
+  assign rsp_free = !skid_valid_q;
+  wire out_free = !rsp_valid_q || rsp_ready;
 
   wire rsp_any;
   wire [ID_W-1:0] rsp_pick;
@@ -353,6 +361,14 @@ module aeg_rqt_tx #(
   assign rsp_read = rsp_take && rsp_pick_read;
   assign rsp_row  = rsp_pick;
 
+  // where the output register is loaded from
+  wire from_skid = skid_valid_q && out_free;
+  wire from_pick = !skid_valid_q && rsp_take && out_free;
+  wire to_skid = !skid_valid_q && rsp_take && !out_free;
+
+  // buffer data shows on the read port for one cycle after the read
+  wire [DATA_W-1:0] skid_data = skid_from_buf_q ? wb_rdata : skid_data_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rsp_valid_q <= 1'b0;
@@ -360,25 +376,57 @@ module aeg_rqt_tx #(
       rsp_dst_q <= 2'd0;
       rsp_id_q <= {ID_W{1'b0}};
       rsp_from_buf_q <= 1'b0;
-    end else if (rsp_free) begin
-      rsp_valid_q <= rsp_take;
-      rsp_from_buf_q <= rsp_read;
-      if (rsp_take) begin
-        rsp_msg_q <= rsp_pick_msg;
-        rsp_dst_q <= rsp_pick_home;
-        rsp_id_q  <= rsp_pick;
-      end
+      skid_valid_q <= 1'b0;
+      skid_msg_q <= {MSG_W{1'b0}};
+      skid_dst_q <= 2'd0;
+      skid_id_q <= {ID_W{1'b0}};
+      skid_from_buf_q <= 1'b0;
     end else begin
-      rsp_from_buf_q <= 1'b0;
+      if (from_skid) begin
+        rsp_valid_q <= 1'b1;
+        rsp_msg_q <= skid_msg_q;
+        rsp_dst_q <= skid_dst_q;
+        rsp_id_q <= skid_id_q;
+        rsp_from_buf_q <= 1'b0;
+      end else if (out_free) begin
+        rsp_valid_q <= from_pick;
+        rsp_from_buf_q <= rsp_read;
+        if (from_pick) begin
+          rsp_msg_q <= rsp_pick_msg;
+          rsp_dst_q <= rsp_pick_home;
+          rsp_id_q  <= rsp_pick;
+        end
+      end else begin
+        rsp_from_buf_q <= 1'b0;
+      end
+
+      if (from_skid) begin
+        skid_valid_q <= 1'b0;
+      end else if (to_skid) begin
+        skid_valid_q <= 1'b1;
+        skid_msg_q <= rsp_pick_msg;
+        skid_dst_q <= rsp_pick_home;
+        skid_id_q <= rsp_pick;
+      end
+      skid_from_buf_q <= to_skid && rsp_read;
     end
   end
 
-  // buffer data shows for one cycle, then holds in the capture register
   always @(posedge clk) begin
-    if (rsp_take && !rsp_read) begin
+    if (from_skid) begin
+      rsp_data_q <= skid_data;
+    end else if (from_pick && !rsp_read) begin
       rsp_data_q <= {DATA_W{1'b0}};
     end else if (rsp_valid_q && rsp_from_buf_q) begin
       rsp_data_q <= wb_rdata;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (to_skid && !rsp_read) begin
+      skid_data_q <= {DATA_W{1'b0}};
+    end else if (skid_from_buf_q) begin
+      skid_data_q <= wb_rdata;
     end
   end
 
