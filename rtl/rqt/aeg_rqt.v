@@ -638,8 +638,7 @@ module aeg_rqt (
 
   // outgoing messages and fills
   wire [N-1:0] send_load;
-  wire res_sent;
-  wire res_held;
+  wire res_offered;
   wire send_fire;
   wire [ID_W-1:0] send_fire_id;
   wire rsp_fire;
@@ -681,8 +680,7 @@ module aeg_rqt (
       .req_msg(rqt_req_msg),
       .req_dst(rqt_req_dst),
       .send_load(send_load),
-      .res_sent(res_sent),
-      .res_held(res_held),
+      .res_offered(res_offered),
       .send_fire(send_fire),
       .send_fire_id(send_fire_id),
       .rsp_cand(rsp_cand),
@@ -800,8 +798,7 @@ module aeg_rqt (
           .res_rshr(rfa_res_rshr),
           .res_epoch(rfa_res_epoch),
           .res_merge(res_merge),
-          .res_sent(res_sent),
-          .res_held(res_held),
+          .res_offered(res_offered),
           .tick(tick),
           .slot_freed(biv_slot_freed),
           .wake_hit(wake_set_hit[i]),

@@ -40,8 +40,7 @@ module aeg_rqt_trk #(
     input wire [SOCKS-1:0] res_rshr,
     input wire res_epoch,
     input wire res_merge,
-    input wire res_sent,
-    input wire res_held,
+    input wire res_offered,
 
     // park
     input wire tick,
@@ -255,7 +254,7 @@ module aeg_rqt_trk #(
             sset_q <= res_sset;
             learn_q <= res_learn;
             rshr_q <= res_rshr;
-            st_q <= res_sent ? ST_COMP : (res_held ? ST_SENDW : ST_SEND);
+            st_q <= res_offered ? ST_SENDW : ST_SEND;
           end else if (res && own_q) begin
             st_q <= ST_SEND;
           end

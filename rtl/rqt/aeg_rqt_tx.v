@@ -35,8 +35,7 @@ module aeg_rqt_tx #(
     output wire [MSG_W-1:0] req_msg,
     output wire [1:0] req_dst,
     output wire [N-1:0] send_load,
-    output wire res_sent,
-    output wire res_held,
+    output wire res_offered,
     output wire send_fire,
     output wire [ID_W-1:0] send_fire_id,
 
@@ -263,10 +262,23 @@ module aeg_rqt_tx #(
   assign req_dst   = lock_valid_q ? lock_dst_q : (sel_head ? head_pick[1:0] : res_dst);
   wire [ID_W-1:0] req_id = lock_valid_q ? lock_id_q : (sel_head ? head_id_q[head_pick] : res_id);
 
-  assign send_fire = (lock_valid_q || sel_head) && req_ready;
-  assign send_fire_id = req_id;
-  assign res_sent = sel_direct && req_ready;
-  assign res_held = sel_direct && !req_ready;
+  // the home's ready comes late, so trackers learn of a sent request a cycle later
+  reg fire_q;
+  reg [ID_W-1:0] fire_id_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fire_q <= 1'b0;
+      fire_id_q <= {ID_W{1'b0}};
+    end else begin
+      fire_q <= req_valid && req_ready;
+      fire_id_q <= req_id;
+    end
+  end
+
+  assign send_fire = fire_q;
+  assign send_fire_id = fire_id_q;
+  assign res_offered = sel_direct;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
