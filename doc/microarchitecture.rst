@@ -9,25 +9,59 @@ Requester trackers (aeg_rqt)
 ----------------------------
 
 The 96 trackers are one state machine each (``aeg_rqt_trk``), with their line
-and region compares gathered in ``aeg_rqt_cam``. The pool keeps 8 trackers for
-``llc_wb`` and 4 for back-invalidation as guaranteed minimums, counted against
-what each class already holds, so reads stop at 84 outstanding while no
-writeback is in flight.
+and region compares gathered in ``aeg_rqt_cam``. Around them, ``aeg_rqt_pool``
+allocates trackers and keeps the reserves, ``aeg_rqt_ops`` drives the filter
+op channels, ``aeg_rqt_tx`` the requests, responses and fills, ``aeg_rqt_rx``
+takes completions and grants, ``aeg_rqt_wbs`` holds the back-invalidation
+outcome and the writeback search, and ``aeg_rqt_wake`` retires reads and
+sends wake events.
+
+The pool keeps 8 trackers for ``llc_wb`` and 4 for back-invalidation as
+guaranteed minimums, counted against what each class already holds, so reads
+stop at 84 outstanding while no writeback is in flight. The free trackers
+offered to the three sources are registered, picked from the trackers that
+stay free after the cycle's acceptances. This is the same set that the
+registered room counts, so the picks are distinct whenever the sources may
+accept together.
+
+Every pick over the trackers (lookups, re-entries, merges, requests,
+responses, fills and retirements) works on a candidate vector registered in
+the cycle before, less the tracker taken in that cycle. A tracker therefore
+bids one cycle after it enters a state, and the pick never waits for the
+next-state logic of the trackers.
 
 Line order is kept by a 96 by 96 matrix (``aeg_rqt_dep``) of older trackers of
 the same line, written in the cycle after acceptance and cleared as trackers
 retire. A tracker enters the filter pipeline only when its row is empty. A new
 read bids on ``rqt_req_op`` in the cycle after acceptance and is cancelled in
-P1 when its row turns out not to be empty.
+P1 when its row turns out not to be empty. Because a tracker looks up only
+after every older tracker of its line has retired, at most one request per
+line is ever waiting to be sent, and the request side needs no ordering of
+its own.
+
+Requests wait in eight head registers, one for each home and class (read or
+writeback). A tracker bids for its head only while the head is free, and a
+head is offered on ``rqt_req`` only while its ``lnk_req_room`` bit is high,
+round-robin over the heads. A home without credits therefore holds one
+request in its head and never holds back the others. A lookup result whose
+home has room goes to ``rqt_req`` in its own cycle when no head is ready,
+which keeps the local miss at 6 cycles. A request that is offered and not
+taken, which the room rule allows only after a port is reinitialized, is kept
+in a hold register and offered again before anything else. Because the home's ready arrives late in
+the cycle, trackers learn that their request was taken one cycle later.
 
 The requester keeps two line buffers of 128 by 512 bits instead of one,
 because CompData and a dirty back-invalidation response can both arrive in
 every cycle and neither can be held back. The fill buffer is written by
 CompData and read by fills. The writeback buffer is written by
 back-invalidation responses and by ``llc_wb``, and its read port is shared by
-WbData and writeback-search answers with alternating priority. When an
+WbData and writeback-search answers with alternating priority. A WbData that
+needs the buffer bids only while the port is offered to responses, which is
+decided from the registered head of the search answer queue. When an
 ``llc_wb`` write meets a back-invalidation write, the ``llc_wb`` data waits in
-a holding register and ``llc_wb_ready`` drops for one cycle.
+a holding register and ``llc_wb_ready`` drops for one cycle. Responses leave
+through an output register backed by a skid register, so a pick waits only
+for an empty skid register and the link's ready stays off the picks.
 
 A read retires at its merge result, or at the CompAck handshake when no merge
 is needed, and pulses ``rqt_wake_*`` in the next cycle. A parked read
@@ -35,6 +69,48 @@ re-enters after 128 to 256 cycles from a shared tick when no wake event
 arrives. A mark and a CompData in the same cycle drop the completion and
 replay the request. The writeback search also finds a tracker after WbGo if
 its data has not been given, and the WbData is then sent cancelled.
+
+A CompData or WbGo whose tracker is not in the state that waits for it (or
+that names no tracker) changes nothing, and is reported on ``rqt_err`` in the
+next cycle with code UNEXPECTED. The source socket, opcode and line address
+bits 21:0 form the info. The address is not compared with the tracker's.
+
+.. list-table:: Requester timing after each round (``make synth``, slow corner, 1,667 ps)
+   :header-rows: 1
+
+   * - Round
+     - Change
+     - Worst slack (ps)
+     - Total negative slack (ps)
+     - Cells
+   * - 0
+     - none, the starting point
+     - -398.2
+     - not reported per unit (design -468,768.8)
+     - 172,994
+   * - 1
+     - registered candidate vectors for every pick
+     - -214.4
+     - not reported per unit (design -130,799.0)
+     - 171,355
+   * - 2
+     - request heads and error reports, registered free tracker picks
+     - -211.1
+     - -45,338.5 (630 endpoints)
+     - 179,169
+   * - 3
+     - skid register for responses, request taken reported a cycle later
+     - -185.8
+     - -81,416.1 (1,049 endpoints)
+     - 177,088
+
+The requester still misses the clock. After the third round its worst path
+runs from a request head's valid bit through the free-head mask, the
+96-tracker request pick and the record select into the head register, and
+its ten worst endpoints are all bits of that register. Registering the pick before the head is
+written would take the select and the head decode off that path. A single
+run's figure is not exact: the starting point measured -398.2 ps, where an
+earlier run of a nearly identical requester had measured -230.9 ps.
 
 Filter array and pipeline (aeg_rfa, aeg_rse)
 --------------------------------------------
