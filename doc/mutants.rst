@@ -26,7 +26,9 @@ was replaced by one request head per home and class, which removed its line.
 No replacement has been drawn for it yet. Row 24 (the request op channel
 leaving reset valid) survived until the requester's checker gained the rule
 that a lookup op is offered only for a tracker that waits for it, and
-``top/latency`` now catches it.
+``top/latency`` now catches it. Row 18 (the ``llc_wb`` holding register never
+filled) is caught by ``top/random_2s`` seed 1 instead of ``top/random_4s``
+seed 1, which no longer catches it after the requester's timing changes.
 
 ``make mutants`` runs every row whose fault is caught against its test. A
 fault counts as caught when the test reports FAIL or an assertion fires. A
