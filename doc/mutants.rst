@@ -20,7 +20,15 @@ add rows. The runner finds each line by its text, nearest to the recorded
 number, so edits elsewhere in a file do not move a fault.
 
 Rows 9 and 27 left the table when a timing change removed their lines, and
-rows 31 and 32 were drawn to replace them.
+rows 31 and 32 were drawn to replace them. Row 16 (the requester's request
+register leaving reset valid) left the table when the single request register
+was replaced by one request head per home and class, which removed its line.
+No replacement has been drawn for it yet. Row 24 (the request op channel
+leaving reset valid) survived until the requester's checker gained the rule
+that a lookup op is offered only for a tracker that waits for it, and
+``top/latency`` now catches it. Row 18 (the ``llc_wb`` holding register never
+filled) is caught by ``top/random_2s`` seed 1 instead of ``top/random_4s``
+seed 1, which no longer catches it after the requester's timing changes.
 
 When the home serializer was split into modules, the lines of rows 11 and 26
 moved unchanged into the arrival module (``aeg_hom_arv``), and their file and
@@ -80,11 +88,6 @@ tests, listed here and in the known issues of the README, or equivalent.
      - A memory write of writeback tracker 48 also marks read tracker 48
      - Equivalent by inspection (read trackers are 0 to 47, so the write is
        out of range and changes nothing). Not proved.
-   * - 24
-     - aeg_rqt
-     - The request op channel leaves reset valid
-     - Gap. The tests pass with it. No check forbids an op before
-       initialization.
 
 Deliberate test bugs
 --------------------

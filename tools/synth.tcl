@@ -141,6 +141,7 @@ foreach unit $units {
   puts "worst path aeg_$unit"
   if {[llength $unit_ends($unit)] > 0} {
     report_checks -to $unit_ends($unit) -path_count 1
+    report_checks -to $unit_ends($unit) -path_count 10 -format end
   } else {
     report_checks -through [get_cells -quiet u_$unit/*] -path_count 1
   }

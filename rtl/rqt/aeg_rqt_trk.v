@@ -40,8 +40,7 @@ module aeg_rqt_trk #(
     input wire [SOCKS-1:0] res_rshr,
     input wire res_epoch,
     input wire res_merge,
-    input wire res_sent,
-    input wire res_held,
+    input wire res_offered,
 
     // park
     input wire tick,
@@ -77,6 +76,7 @@ module aeg_rqt_trk #(
 
     output reg vld_q,
     output wire in_line,
+    output wire in_offer,
     output wire in_pipe,
     output wire in_wake,
     output wire in_send,
@@ -254,7 +254,7 @@ module aeg_rqt_trk #(
             sset_q <= res_sset;
             learn_q <= res_learn;
             rshr_q <= res_rshr;
-            st_q <= res_sent ? ST_COMP : (res_held ? ST_SENDW : ST_SEND);
+            st_q <= res_offered ? ST_SENDW : ST_SEND;
           end else if (res && own_q) begin
             st_q <= ST_SEND;
           end
@@ -366,6 +366,7 @@ module aeg_rqt_trk #(
   assign fixpend_next = !alloc && (mrg_done ? (!fix_q && (late_socks != NO_SOCKS)) : fix_now);
 
   assign in_line = vld_q && (st_q == ST_LINE);
+  assign in_offer = vld_q && (st_q == ST_OFFER);
   assign in_pipe = vld_q && (st_q == ST_PIPE);
   assign in_wake = vld_q && (st_q == ST_WAKE);
   assign in_send = vld_q && (st_q == ST_SEND);
