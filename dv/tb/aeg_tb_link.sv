@@ -33,6 +33,11 @@ module aeg_tb_link #(
   int rx_data_left;
   int injected;
 
+  // request credits returned over this direction, held back while hold_credits is set
+  bit hold_credits = 0;
+  int held_rd;
+  int held_wb;
+
   // count snoop messages and check header fields
   function automatic void observe(logic [255:0] flit);
     if (data_flits != 0) begin
@@ -83,16 +88,35 @@ module aeg_tb_link #(
       data_flits = 0;
       inject_q.delete();
       rx_data_left = 0;
+      held_rd = 0;
+      held_wb = 0;
     end else if (active) begin
       if (tx_valid && tx_ready) begin
         entry_t entry;
         entry.flit = tx_flit;
+        if (hold_credits && data_flits == 0 && tx_flit[1:0] == 2'd1) begin
+          held_rd += int'(tx_flit[244:242]);
+          held_wb += int'(tx_flit[247:245]);
+          entry.flit[247:242] = '0;
+        end
         entry.due = cycle + longint'(rnd_range(lnk_lat_min, lnk_lat_max));
         // latency varies, order never does
         if (entry.due < last_due) entry.due = last_due;
         last_due = entry.due;
         queue.push_back(entry);
         observe(tx_flit);
+      end
+
+      // held credits go back as credit-only header flits, at most 7 of each per flit
+      if (!hold_credits && (held_rd != 0 || held_wb != 0)) begin
+        logic [255:0] flit;
+        flit = '0;
+        flit[1:0] = 2'd1;
+        flit[244:242] = 3'((held_rd > 7) ? 7 : held_rd);
+        flit[247:245] = 3'((held_wb > 7) ? 7 : held_wb);
+        held_rd -= int'(flit[244:242]);
+        held_wb -= int'(flit[247:245]);
+        inject_q.push_back(flit);
       end
 
       if (!rx_valid || rx_ready) begin
