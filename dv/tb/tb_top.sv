@@ -1507,6 +1507,7 @@ module tb_top;
   endtask
 
   `include "tb_tests_modes.svh"
+  `include "tb_tests_system.svh"
 
   // end of test
   int latency = -1;
@@ -1611,6 +1612,10 @@ module tb_top;
       "link_errors": test_link_errors();
       "way_mask_reduce": test_way_mask_reduce();
       "filter_toggle": test_filter_toggle();
+      "apb_reset": test_apb_reset();
+      "unexpected": test_unexpected();
+      "stalled_home": test_stalled_home();
+      "departed_llc": test_departed_llc();
       default: error($sformatf("unknown test %s", test_name));
     endcase
 

@@ -1,0 +1,688 @@
+  // reset, unexpected messages, stalled homes, leave and join
+
+  localparam int STATUS_DEPARTED = 4;
+  localparam int ERR_UNEXPECTED = 2;
+
+  localparam logic [3:0] OPC_SNP_RSP = 4'd5;
+  localparam logic [3:0] OPC_COMP_ACK = 4'd6;
+  localparam logic [3:0] OPC_WB_GO = 4'd7;
+  localparam logic [3:0] OPC_COMP_DATA = 4'd9;
+  localparam logic [3:0] OPC_SNP_DATA = 4'd10;
+  localparam logic [3:0] OPC_WB_DATA = 4'd11;
+
+  int system_checks = 0;
+
+  // link model feeding port p of socket s: source socket a, its port k
+  function automatic int peer_of(int s, int p);
+    return (p < s) ? p : p + 1;
+  endfunction
+
+  function automatic int port_to(int a, int s);
+    return (s < a) ? s : s - 1;
+  endfunction
+
+`define AEG_SYS_LINKS(STMT) \
+    case (4 * a + k) \
+      0: g_from[0].g_port[0].u_link.STMT; \
+      1: g_from[0].g_port[1].u_link.STMT; \
+      2: g_from[0].g_port[2].u_link.STMT; \
+      4: g_from[1].g_port[0].u_link.STMT; \
+      5: g_from[1].g_port[1].u_link.STMT; \
+      6: g_from[1].g_port[2].u_link.STMT; \
+      8: g_from[2].g_port[0].u_link.STMT; \
+      9: g_from[2].g_port[1].u_link.STMT; \
+      10: g_from[2].g_port[2].u_link.STMT; \
+      12: g_from[3].g_port[0].u_link.STMT; \
+      13: g_from[3].g_port[1].u_link.STMT; \
+      14: g_from[3].g_port[2].u_link.STMT; \
+      default: error($sformatf("no link from s%0d port %0d", a, k)); \
+    endcase
+
+`define AEG_SYS_GET(VALUE, FIELD) \
+    case (4 * a + k) \
+      0: VALUE = g_from[0].g_port[0].u_link.FIELD; \
+      1: VALUE = g_from[0].g_port[1].u_link.FIELD; \
+      2: VALUE = g_from[0].g_port[2].u_link.FIELD; \
+      4: VALUE = g_from[1].g_port[0].u_link.FIELD; \
+      5: VALUE = g_from[1].g_port[1].u_link.FIELD; \
+      6: VALUE = g_from[1].g_port[2].u_link.FIELD; \
+      8: VALUE = g_from[2].g_port[0].u_link.FIELD; \
+      9: VALUE = g_from[2].g_port[1].u_link.FIELD; \
+      10: VALUE = g_from[2].g_port[2].u_link.FIELD; \
+      12: VALUE = g_from[3].g_port[0].u_link.FIELD; \
+      13: VALUE = g_from[3].g_port[1].u_link.FIELD; \
+      14: VALUE = g_from[3].g_port[2].u_link.FIELD; \
+      default: error($sformatf("no link from s%0d port %0d", a, k)); \
+    endcase
+
+  // put flits on the receive side of port p of socket s, kept together
+  function automatic void sys_inject(int s, int p, logic [255:0] flits[$]);
+    int a;
+    int k;
+    a = peer_of(s, p);
+    k = port_to(a, s);
+    foreach (flits[i]) begin
+      logic [255:0] flit;
+      flit = flits[i];
+      `AEG_SYS_LINKS(inject_q.push_back(flit))
+    end
+  endfunction
+
+  function automatic int sys_inject_pending(int s, int p);
+    int a;
+    int k;
+    int pending;
+    a = peer_of(s, p);
+    k = port_to(a, s);
+    pending = 0;
+    `AEG_SYS_GET(pending, inject_q.size())
+    return pending;
+  endfunction
+
+  // request credits from home h to requester socket s held back or let go
+  function automatic void hold_request_credits(int h, int s, bit hold);
+    int a;
+    int k;
+    a = h;
+    k = port_to(h, s);
+    `AEG_SYS_LINKS(hold_credits = hold)
+  endfunction
+
+  function automatic int credits_held(int h, int s);
+    int a;
+    int k;
+    int held_read;
+    int held_writeback;
+    a = h;
+    k = port_to(h, s);
+    held_read = 0;
+    held_writeback = 0;
+    `AEG_SYS_GET(held_read, held_rd)
+    `AEG_SYS_GET(held_writeback, held_wb)
+    return held_read + held_writeback;
+  endfunction
+
+`undef AEG_SYS_LINKS
+`undef AEG_SYS_GET
+
+  function automatic logic [79:0] slot_msg(logic [3:0] opc, line_t addr, int rid, int hid,
+                                           int soc, logic [1:0] st, bit flg);
+    logic [79:0] slot;
+    slot = '0;
+    slot[0] = 1'b1;
+    slot[4:1] = opc;
+    slot[46:5] = addr;
+    slot[53:47] = 7'(rid);
+    slot[59:54] = 6'(hid);
+    slot[61:60] = 2'(soc);
+    slot[67:66] = st;
+    slot[68] = flg;
+    return slot;
+  endfunction
+
+  // a header flit with up to three messages, each data message followed by its line
+  function automatic void header_with(logic [79:0] slots[$], output logic [255:0] flits[$]);
+    logic [255:0] head;
+    head = '0;
+    head[1:0] = 2'd1;
+    foreach (slots[i]) head[2+80*i+:80] = slots[i];
+    flits.delete();
+    flits.push_back(head);
+    foreach (slots[i]) begin
+      if (slots[i][4:1] inside {OPC_COMP_DATA, OPC_SNP_DATA, OPC_WB_DATA}) begin
+        data_t line;
+        line = rnd_data();
+        flits.push_back(line[255:0]);
+        flits.push_back(line[511:256]);
+      end
+    end
+  endfunction
+
+  task automatic inject_wait(int s, int p, logic [255:0] flits[$]);
+    longint start;
+    sys_inject(s, p, flits);
+    start = cycle;
+    while (sys_inject_pending(s, p) != 0 && cycle - start < 5000) @(posedge sock_clk[0]);
+    if (sys_inject_pending(s, p) != 0) error($sformatf("injected flits never reached s%0d port %0d", s, p));
+    wait_cycles(40);
+  endtask
+
+  // fills accepted per socket
+  longint fills_at[SOCKS] = '{default: 0};
+
+  always @(posedge clk) begin
+    if (g_sock[0].llc_rsp_valid && g_sock[0].llc_rsp_ready) fills_at[0]++;
+    if (g_sock[1].llc_rsp_valid && g_sock[1].llc_rsp_ready) fills_at[1]++;
+    if (g_sock[2].llc_rsp_valid && g_sock[2].llc_rsp_ready) fills_at[2]++;
+    if (g_sock[3].llc_rsp_valid && g_sock[3].llc_rsp_ready) fills_at[3]++;
+  end
+
+  // the rest of setup_system, for tests that drive the reset themselves
+  task automatic setup_after_reset(int count);
+    logic [7:0] map;
+    for (int i = 0; i < 4; i++) map[2*i+:2] = 2'(home_map[i]);
+    wait_init();
+    for (int s = 0; s < count; s++) apb_write(s, REG_HOME, {16'd0, map, 8'(home_shift)});
+    wait_links();
+  endtask
+
+  // apb during reset
+
+  // one apb access per socket, run edge by edge against the reset
+  typedef struct {
+    bit active;
+    bit write;
+    logic [11:0] addr;
+    logic [31:0] wdata;
+    bit in_access;
+    int done_edge;
+    logic [31:0] rdata;
+    bit slverr;
+  } apb_job_t;
+
+  apb_job_t apb_jobs[SOCKS];
+  int edges_since_rise = -1;
+
+  task automatic apb_job_start(int s, bit write, logic [11:0] addr, logic [31:0] wdata);
+    apb_jobs[s].active = 1;
+    apb_jobs[s].write = write;
+    apb_jobs[s].addr = addr;
+    apb_jobs[s].wdata = wdata;
+    apb_jobs[s].in_access = 0;
+    apb_jobs[s].done_edge = -100;
+    psel[s] <= 1'b1;
+    penable[s] <= 1'b0;
+    pwrite[s] <= write;
+    paddr[s] <= addr;
+    pwdata[s] <= wdata;
+    pstrb[s] <= 4'hf;
+  endtask
+
+  // one rising edge: sample the jobs in their access phase, advance the others
+  task automatic apb_jobs_edge();
+    @(posedge sock_clk[0]);
+    if (rst_n) edges_since_rise++;
+    for (int s = 0; s < sock_count; s++) begin
+      if (!apb_jobs[s].active) continue;
+      if (apb_jobs[s].in_access && pready[s]) begin
+        apb_jobs[s].active = 0;
+        apb_jobs[s].done_edge = rst_n ? edges_since_rise : 0;
+        apb_jobs[s].rdata = prdata[s];
+        apb_jobs[s].slverr = pslverr[s];
+        psel[s] <= 1'b0;
+        penable[s] <= 1'b0;
+      end else if (!apb_jobs[s].in_access) begin
+        apb_jobs[s].in_access = 1;
+        penable[s] <= 1'b1;
+      end
+    end
+  endtask
+
+  // edges are counted from the rise of rst_n: reset ends at the second, so the third edge is the
+  // first that may complete a transfer, and a transfer held over the reset may take one more
+  task automatic apb_job_check(int s, int first_edge, logic [31:0] expect_rdata, string what);
+    system_checks++;
+    if (apb_jobs[s].active) begin
+      error($sformatf("s%0d %s: apb access to %h never completed", s, what, apb_jobs[s].addr));
+      psel[s] <= 1'b0;
+      penable[s] <= 1'b0;
+      apb_jobs[s].active = 0;
+      return;
+    end
+    if (apb_jobs[s].done_edge < first_edge || apb_jobs[s].done_edge > 4)
+      error($sformatf("s%0d %s: apb access to %h completed at edge %0d after the rise of rst_n, expected %0d to 4",
+                      s, what, apb_jobs[s].addr, apb_jobs[s].done_edge, first_edge));
+    if (apb_jobs[s].slverr)
+      error($sformatf("s%0d %s: apb access to %h answered pslverr", s, what, apb_jobs[s].addr));
+    if (!apb_jobs[s].write && apb_jobs[s].rdata !== expect_rdata)
+      error($sformatf("s%0d %s: read of %h gave %h, expected the reset value %h", s, what,
+                      apb_jobs[s].addr, apb_jobs[s].rdata, expect_rdata));
+  endtask
+
+  // start: 0 in reset, 1 with the setup phase at the first edge after the rise, 2 with the
+  // access phase in the first cycle after reset ends
+  task automatic apb_reset_trial(int start, bit s0_writes, logic [11:0] read_addr,
+                                 logic [31:0] read_value, logic [31:0] irq_value);
+    int hold;
+    int first_edge;
+    int s_read;
+    int s_write;
+    s_write = s0_writes ? 0 : 1;
+    s_read = 1 - s_write;
+    @(negedge sock_clk[0]);
+    rst_n <= 1'b0;
+    edges_since_rise = -1;
+    reset_model();
+    hold = rnd_range(5, 20);
+    for (int e = 0; e < hold; e++) begin
+      if (start == 0 && e == 1) begin
+        apb_job_start(s_read, 0, read_addr, 32'd0);
+        apb_job_start(s_write, 1, REG_IRQ_EN, irq_value);
+      end
+      if (start == 1 && e == hold - 1) begin
+        apb_job_start(s_read, 0, read_addr, 32'd0);
+        apb_job_start(s_write, 1, REG_IRQ_EN, irq_value);
+      end
+      apb_jobs_edge();
+    end
+    @(negedge sock_clk[0]);
+    rst_n <= 1'b1;
+    edges_since_rise = 0;
+    for (int e = 1; e <= 8; e++) begin
+      if (start == 2 && e == 2) begin
+        apb_job_start(s_read, 0, read_addr, 32'd0);
+        apb_job_start(s_write, 1, REG_IRQ_EN, irq_value);
+      end
+      apb_jobs_edge();
+    end
+    first_edge = 3;
+    apb_job_check(s_read, first_edge, read_value, $sformatf("read started at point %0d", start));
+    apb_job_check(s_write, first_edge, 32'd0, $sformatf("write started at point %0d", start));
+    if (start == 2 && (apb_jobs[s_read].done_edge != 3 || apb_jobs[s_write].done_edge != 3))
+      error($sformatf("accesses in the first cycle after reset completed at edges %0d and %0d, expected 3",
+                      apb_jobs[s_read].done_edge, apb_jobs[s_write].done_edge));
+    reg_expect(s_write, REG_IRQ_EN, 32'hffff_ffff, irq_value, "IRQ_EN written over the reset");
+    reg_expect(s_read, REG_IRQ_EN, 32'hffff_ffff, 32'd0, "IRQ_EN reset value");
+    apb_write(s_write, REG_IRQ_EN, 32'd0);
+  endtask
+
+  task automatic test_apb_reset();
+    logic [11:0] addrs[3] = '{REG_ID, REG_HOME, ADDR_MODE_SHADOW};
+    logic [31:0] values[3];
+    sock_count = 2;
+    num_socks = 2;
+    home_shift = 12;
+    for (int i = 0; i < 4; i++) home_map[i] = i % 2;
+    values[0] = ID_VALUE;
+    values[1] = HOME_RESET;
+    values[2] = mode_value(1, 8'hff, 4'b0011);
+    for (int t = 0; t < 6; t++) begin
+      apb_reset_trial(t % 3, t / 3, addrs[t % 3], values[t % 3], {28'd0, 4'(t + 3)});
+      setup_after_reset(2);
+      read_line(t % 2, line_at(region_at(1 - t % 2, 640 + t), t), t % 2, GRANT_E);
+      drain($sformatf("trial %0d", t));
+    end
+    test_counts = $sformatf("apb_checks=%0d ", system_checks);
+    require(system_checks == 12, "apb accesses over the reset");
+  endtask
+
+  // unexpected messages
+
+  function automatic logic [31:0] unexpected_info(int src, logic [3:0] opc, line_t addr);
+    return {addr[21:0], 4'(ERR_UNEXPECTED), opc, 2'(src)};
+  endfunction
+
+  // random reads on sockets 1 and 2 only, to regions homed at 1 and 2
+  task automatic pools_away_from_0();
+    pool_all.delete();
+    pool_conflict.delete();
+    for (int s = 0; s < SOCKS; s++) pool_own[s].delete();
+    for (int r = 0; r < 6; r++) begin
+      region_t region;
+      region = region_at(1 + r % 2, 110 + r);
+      for (int j = 0; j < 8; j++) begin
+        pool_own[1].push_back(line_at(region, (j * 9 + r) % 64));
+        pool_own[2].push_back(line_at(region, (j * 9 + r) % 64));
+      end
+    end
+    for (int k = 0; k < 16; k++) pool_conflict.push_back(line_at(region_at(1, 310) + 36'(k << 10), 3 * k));
+    own_pool_pct = 100;
+  endtask
+
+  task automatic traffic_on(bit [3:0] socks, int per_socket);
+    llc_capacity = 32;
+    conflict_pct = 30;
+    rsp_ready_pct = 60;
+    snp_ready_pct = 60;
+    mem_ready_pct = 60;
+    for (int s = 0; s < SOCKS; s++) begin
+      if (!socks[s]) continue;
+      random_left[s] = per_socket;
+      random_on[s] = 1;
+    end
+  endtask
+
+  task automatic traffic_off(string where);
+    bit running;
+    do begin
+      @(posedge sock_clk[0]);
+      running = 0;
+      for (int s = 0; s < sock_count; s++) if (random_on[s] && random_left[s] > 0) running = 1;
+    end while (running);
+    for (int s = 0; s < SOCKS; s++) random_on[s] = 0;
+    drain(where);
+    check_inclusion(where);
+    check_swmr_all();
+  endtask
+
+  // one stray message into socket 0 from socket 2, captured alone
+  task automatic stray_one(logic [79:0] slot, int case_no);
+    logic [79:0] slots[$];
+    logic [255:0] flits[$];
+    logic [3:0] enable;
+    bit level;
+    enable = (case_no % 2 == 0) ? 4'b0100 : 4'b1011;
+    level = case_no % 2 == 0;
+    apb_write(0, REG_IRQ_EN, 32'(enable));
+    apb_write(0, ADDR_ERR_STATUS, 32'hf);
+    expect_irq(0, 0, "ERR_STATUS cleared");
+    slots.push_back(slot);
+    header_with(slots, flits);
+    inject_wait(0, 1, flits);
+    expect_errors(0, 4'b0100, $sformatf("stray opcode %0d", slot[4:1]));
+    reg_expect(0, ADDR_ERR_INFO, 32'hffff_ffff, unexpected_info(2, slot[4:1], slot[46:5]),
+               $sformatf("ERR_INFO of stray opcode %0d", slot[4:1]));
+    expect_irq(0, level, $sformatf("stray opcode %0d with IRQ_EN %b", slot[4:1], enable));
+    system_checks++;
+  endtask
+
+  task automatic test_unexpected();
+    logic [79:0] slots[$];
+    logic [255:0] flits[$];
+    logic [255:0] other[$];
+    logic [31:0] info;
+    line_t at_home0[8];
+    line_t at_home2[4];
+    logic [79:0] bad;
+    setup_system(3);
+    pools_away_from_0();
+    for (int i = 0; i < 8; i++) at_home0[i] = line_at(region_at(0, 93), 5 * i + 1);
+    for (int i = 0; i < 4; i++) at_home2[i] = line_at(region_at(2, 94), 7 * i + 2);
+    traffic_on(4'b0110, 300);
+    traffic_off("before strays");
+
+    traffic_on(4'b0110, 1500);
+    wait_cycles(300);
+
+    // socket 0 has no requester or home tracker in use, so every one of these is unexpected
+    stray_one(slot_msg(OPC_COMP_DATA, at_home2[0], 5, 3, 0, 2'd2, 0), 0);
+    stray_one(slot_msg(OPC_SNP_RSP, at_home0[0], 0, 7, 0, 2'd0, 1), 1);
+    stray_one(slot_msg(OPC_SNP_DATA, at_home0[1], 0, 8, 0, 2'd3, 1), 2);
+    stray_one(slot_msg(OPC_WB_DATA, at_home0[2], 0, 9, 0, 2'd0, 0), 3);
+    stray_one(slot_msg(OPC_COMP_ACK, at_home0[3], 0, 10, 0, 2'd0, 0), 4);
+    stray_one(slot_msg(OPC_WB_GO, at_home2[1], 11, 12, 0, 2'd0, 0), 5);
+
+    // three strays in one flit, the home's first: the later ones must not overwrite it
+    apb_write(0, REG_IRQ_EN, 32'h4);
+    apb_write(0, ADDR_ERR_STATUS, 32'hf);
+    slots.delete();
+    slots.push_back(slot_msg(OPC_SNP_RSP, at_home0[4], 0, 13, 0, 2'd0, 0));
+    slots.push_back(slot_msg(OPC_WB_GO, at_home2[2], 14, 15, 0, 2'd0, 0));
+    slots.push_back(slot_msg(OPC_COMP_ACK, at_home0[5], 0, 16, 0, 2'd0, 0));
+    header_with(slots, flits);
+    inject_wait(0, 1, flits);
+    expect_errors(0, 4'b0100, "three strays in one flit");
+    reg_expect(0, ADDR_ERR_INFO, 32'hffff_ffff, unexpected_info(2, OPC_SNP_RSP, at_home0[4]),
+               "ERR_INFO keeps the first of three strays");
+    expect_irq(0, 1, "three strays");
+    system_checks++;
+
+    // a reserved opcode ahead of a stray in one flit: the link's error is the first
+    apb_write(0, ADDR_ERR_STATUS, 32'hf);
+    bad = slot_msg(4'd12, at_home0[6], 0, 0, 0, 2'd0, 0);
+    slots.delete();
+    slots.push_back(bad);
+    slots.push_back(slot_msg(OPC_SNP_RSP, at_home0[7], 0, 17, 0, 2'd0, 0));
+    header_with(slots, flits);
+    inject_wait(0, 1, flits);
+    expect_errors(0, 4'b0101, "reserved opcode ahead of a stray");
+    reg_expect(0, ADDR_ERR_INFO, 32'hffff_ffff, {at_home0[6][21:0], 4'(ERR_FLIT), 4'd12, 2'd1},
+               "ERR_INFO of the reserved opcode ahead of a stray");
+    system_checks++;
+
+    // strays on two ports in one cycle: either may be first, but not a mix of the two
+    apb_write(0, ADDR_ERR_STATUS, 32'hf);
+    slots.delete();
+    slots.push_back(slot_msg(OPC_SNP_RSP, at_home0[6], 0, 18, 0, 2'd0, 0));
+    header_with(slots, flits);
+    slots.delete();
+    slots.push_back(slot_msg(OPC_COMP_ACK, at_home0[7], 0, 19, 0, 2'd0, 0));
+    header_with(slots, other);
+    sys_inject(0, 0, other);
+    inject_wait(0, 1, flits);
+    expect_errors(0, 4'b0100, "strays on two ports");
+    apb_read(0, ADDR_ERR_INFO, info);
+    if (info !== unexpected_info(2, OPC_SNP_RSP, at_home0[6]) &&
+        info !== unexpected_info(1, OPC_COMP_ACK, at_home0[7]))
+      error($sformatf("ERR_INFO %h after strays on two ports is neither of them", info));
+    system_checks++;
+
+    traffic_off("strays under traffic");
+    apb_write(0, ADDR_ERR_STATUS, 32'hf);
+    expect_irq(0, 0, "cleared");
+    for (int s = 1; s < 3; s++) begin
+      expect_errors(s, 4'b0000, "bridge that got no stray");
+      expect_irq(s, 0, "bridge that got no stray");
+    end
+
+    // nothing was written for the stray data, and traffic runs on
+    check_memory(1);
+    if (state_of(0, at_home2[0]) != ST_I) error("a stray CompData was filled");
+    traffic_on(4'b0110, 300);
+    traffic_off("after strays");
+    for (int s = 0; s < 3; s++) expect_errors(s, 4'b0000, "ERR_STATUS after clean traffic");
+    flush_all();
+    check_memory(0);
+    test_counts = $sformatf("stray_checks=%0d ", system_checks);
+    require(system_checks == 9, "stray messages");
+  endtask
+
+  // one home without credits
+
+  // socket 0 reads regions of homes 0, 2 and 3, the others read every home
+  task automatic pools_around_home(int stalled);
+    region_t shared_regions[$];
+    pool_all.delete();
+    pool_conflict.delete();
+    for (int s = 0; s < SOCKS; s++) pool_own[s].delete();
+    for (int h = 0; h < 4; h++)
+      for (int r = 0; r < 2; r++) shared_regions.push_back(region_at(h, 130 + 2 * h + r));
+    foreach (shared_regions[i]) begin
+      for (int j = 0; j < 6; j++) begin
+        line_t addr;
+        addr = line_at(shared_regions[i], (j * 11 + i) % 64);
+        for (int s = 0; s < 4; s++)
+          if (s != 0 || home_of(addr) != stalled) pool_own[s].push_back(addr);
+      end
+    end
+    for (int k = 0; k < 16; k++) pool_conflict.push_back(line_at(region_at(0, 320) + 36'(k << 10), 3 * k));
+    own_pool_pct = 100;
+  endtask
+
+  task automatic fills_over(int s, int span, output longint count);
+    longint earlier;
+    earlier = fills_at[s];
+    wait_cycles(span);
+    count = fills_at[s] - earlier;
+  endtask
+
+  // completions of socket 0 to the other homes while one home holds back its credits must keep
+  // at least this share of the rate seen with every home open
+  localparam int STALL_RATE_PCT = 70;
+  localparam int STALL_SPAN = 3000;
+
+  task automatic test_stalled_home();
+    int stalled;
+    line_t stuck[$];
+    int waiting;
+    longint base;
+    longint during;
+    longint start;
+    longint issued_at;
+    setup_system(4);
+    stalled = 1;
+    pools_around_home(stalled);
+
+    // rate with every home open
+    traffic_on(4'b1111, 100_000);
+    wait_cycles(500);
+    fills_over(0, STALL_SPAN, base);
+    for (int s = 0; s < 4; s++) random_left[s] = 0;
+    traffic_off("open homes");
+
+    // 24 reads to the stalled home: 16 take its credits and complete, 8 wait for room
+    hold_request_credits(stalled, 0, 1);
+    ev_on = 1;
+    for (int i = 0; i < 24; i++) stuck.push_back(line_at(region_at(stalled, 140 + i / 8), 8 * (i % 8) + 1));
+    foreach (stuck[i]) push_read(0, stuck[i], 0);
+    issued_at = cycle;
+    start = cycle;
+    while (cmd_q[0].size() != 0 && cycle - start < 5000) @(posedge sock_clk[0]);
+    wait_cycles(1500);
+    waiting = 0;
+    foreach (stuck[i]) begin
+      if (count_events(EV_FILL, 0, stuck[i], -1, issued_at) == 0) waiting++;
+      else cmd_q[0].push_back('{CMD_EVICT, stuck[i]});
+    end
+    while (cmd_q[0].size() != 0) @(posedge sock_clk[0]);
+    if (waiting != 8)
+      error($sformatf("%0d of 24 reads to a home holding back its credits are waiting, expected 8", waiting));
+
+    // the other homes at full rate meanwhile
+    traffic_on(4'b1111, 100_000);
+    llc_capacity = 32 + waiting;
+    wait_cycles(500);
+    fills_over(0, STALL_SPAN, during);
+    foreach (stuck[i])
+      if (count_events(EV_LLC_REQ, 0, stuck[i], -1, issued_at) == 0)
+        error($sformatf("read of line=%h never accepted", stuck[i]));
+    waiting = 0;
+    foreach (stuck[i]) if (count_events(EV_FILL, 0, stuck[i], -1, issued_at) == 0) waiting++;
+    if (waiting != 8) error($sformatf("%0d reads waiting at the end of the stall, expected 8", waiting));
+    if (during * 100 < base * STALL_RATE_PCT)
+      error($sformatf("socket 0 filled %0d reads in %0d cycles with one home stalled, %0d with every home open",
+                      during, STALL_SPAN, base));
+    system_checks++;
+
+    // credits back, every stuck read completes
+    test_counts = $sformatf("open_fills=%0d stalled_fills=%0d credits_held=%0d ", base, during,
+                            credits_held(stalled, 0));
+    hold_request_credits(stalled, 0, 0);
+    start = cycle;
+    foreach (stuck[i])
+      while (count_events(EV_FILL, 0, stuck[i], -1, issued_at) == 0 && cycle - start < 5000) wait_cycles(16);
+    foreach (stuck[i])
+      if (count_events(EV_FILL, 0, stuck[i], -1, issued_at) == 0) error($sformatf("read of line=%h not filled after the credits came back", stuck[i]));
+    for (int s = 0; s < 4; s++) random_left[s] = 300;
+    traffic_off("credits back");
+    for (int s = 0; s < 4; s++) expect_errors(s, 4'b0000, "ERR_STATUS after the stall");
+    check_memory(1);
+    flush_all();
+    check_memory(0);
+    require(base > 0, "fills with every home open");
+  endtask
+
+  // leave
+
+  longint last_snp_rsp_at[SOCKS] = '{default: -1};
+
+  always @(posedge clk) begin
+    if (g_sock[0].llc_snp_rsp_valid && g_sock[0].llc_snp_rsp_ready) last_snp_rsp_at[0] = cycle;
+    if (g_sock[1].llc_snp_rsp_valid && g_sock[1].llc_snp_rsp_ready) last_snp_rsp_at[1] = cycle;
+    if (g_sock[2].llc_snp_rsp_valid && g_sock[2].llc_snp_rsp_ready) last_snp_rsp_at[2] = cycle;
+    if (g_sock[3].llc_snp_rsp_valid && g_sock[3].llc_snp_rsp_ready) last_snp_rsp_at[3] = cycle;
+  end
+
+  function automatic int llc_snoops_open(int s);
+    case (s)
+      0: return g_sock[0].u_llc.snoops_pending + g_sock[0].llc_snp_rsp_valid + g_sock[0].llc_snp_valid;
+      1: return g_sock[1].u_llc.snoops_pending + g_sock[1].llc_snp_rsp_valid + g_sock[1].llc_snp_valid;
+      2: return g_sock[2].u_llc.snoops_pending + g_sock[2].llc_snp_rsp_valid + g_sock[2].llc_snp_valid;
+      default: return g_sock[3].u_llc.snoops_pending + g_sock[3].llc_snp_rsp_valid + g_sock[3].llc_snp_valid;
+    endcase
+  endfunction
+
+  function automatic int llc_busy_lines(int s);
+    case (s)
+      0: return g_sock[0].u_llc.reads_outstanding + g_sock[0].u_llc.victims_pending;
+      1: return g_sock[1].u_llc.reads_outstanding + g_sock[1].u_llc.victims_pending;
+      2: return g_sock[2].u_llc.reads_outstanding + g_sock[2].u_llc.victims_pending;
+      default: return g_sock[3].u_llc.reads_outstanding + g_sock[3].u_llc.victims_pending;
+    endcase
+  endfunction
+
+  // write LEAVE and poll STATUS until DEPARTED; at that read the llc must hold nothing and
+  // have no snoop or BackInv open
+  task automatic leave_and_check(int s, int limit, output longint departed_at);
+    logic [31:0] status;
+    longint start;
+    apb_write(s, ADDR_LEAVE, 32'd1);
+    start = cycle;
+    departed_at = -1;
+    do begin
+      apb_read(s, REG_STATUS, status);
+      if (status[STATUS_DEPARTED]) begin
+        departed_at = cycle;
+        system_checks++;
+        if (llc_snoops_open(s) != 0)
+          error($sformatf("s%0d DEPARTED with %0d llc snoops or responses open, the last response accepted at %0d",
+                          s, llc_snoops_open(s), last_snp_rsp_at[s]));
+        if (held[s].num() != 0)
+          error($sformatf("s%0d DEPARTED while its llc holds %0d lines", s, held[s].num()));
+        if (llc_busy_lines(s) != 0)
+          error($sformatf("s%0d DEPARTED with %0d llc reads or evictions open", s, llc_busy_lines(s)));
+      end
+    end while (departed_at < 0 && cycle - start < limit);
+    if (departed_at < 0) error($sformatf("s%0d never reported DEPARTED after LEAVE", s));
+  endtask
+
+  // every way of every set invalid, and no slot busy
+  task automatic expect_filter_empty(int s, string where);
+    int per_way[8];
+    int total;
+    ways_in_use(s, per_way);
+    total = 0;
+    for (int w = 0; w < 8; w++) total += per_way[w];
+    if (total != 0) error($sformatf("%s: s%0d filter holds %0d valid entries", where, s, total));
+    if (slots_busy(s) != 0) error($sformatf("%s: s%0d has %0d slots busy", where, s, slots_busy(s)));
+  endtask
+
+  task automatic test_departed_llc();
+    int c;
+    line_t lines[$];
+    line_t taken[$];
+    int takers[$];
+    longint departed_at;
+    longint held_until;
+    setup_system(3);
+    c = 2;
+    llc_capacity = 128;
+
+    // four regions fit the four slots, so the flush ends with every BackInv still held
+    for (int r = 0; r < 4; r++) begin
+      region_t region;
+      region = region_at(r % 2, 150 + r);
+      for (int j = 0; j < 4; j++) lines.push_back(line_at(region, 13 * j + r));
+    end
+    foreach (lines[i]) read_line(c, lines[i], i % 2, i % 2 ? GRANT_E : ANY);
+    foreach (lines[i]) if (i % 4 == 1) store_line(c, lines[i]);
+    for (int r = 0; r < 4; r++) read_line(0, line_at(region_at(r % 2, 150 + r), 60), 0);
+    drain("lines at the leaving socket");
+
+    // answers of the flush BackInvs held long, snoops of other reads held too
+    held_until = cycle + 3000;
+    binv_not_before = held_until;
+    snp_delay_max = 400;
+    for (int i = 1; i < lines.size(); i += 5) begin
+      push_read(i % 2, lines[i], 1);
+      taken.push_back(lines[i]);
+      takers.push_back(i % 2);
+    end
+    wait_cycles(80);
+    leave_and_check(c, 40_000, departed_at);
+    if (departed_at >= 0 && departed_at <= held_until)
+      error($sformatf("s%0d DEPARTED at %0d while BackInv answers were held until %0d", c, departed_at,
+                      held_until));
+    binv_not_before = 0;
+    snp_delay_max = 12;
+    drain("departed");
+    expect_filter_empty(c, "after the leave");
+    foreach (taken[i])
+      if (state_of(takers[i], taken[i]) != ST_E)
+        error($sformatf("RdOwn of line=%h during the leave did not end in E", taken[i]));
+    check_memory(1);
+    flush_all();
+    check_memory(0);
+    test_counts = $sformatf("departed_after=%0d ", departed_at - held_until);
+    require(system_checks > 0, "DEPARTED");
+  endtask
