@@ -102,8 +102,6 @@
     return held_read + held_writeback;
   endfunction
 
-`undef AEG_SYS_LINKS
-`undef AEG_SYS_GET
 
   function automatic logic [79:0] slot_msg(logic [3:0] opc, line_t addr, int rid, int hid,
                                            int soc, logic [1:0] st, bit flg);
@@ -686,3 +684,324 @@
     test_counts = $sformatf("departed_after=%0d ", departed_at - held_until);
     require(system_checks > 0, "DEPARTED");
   endtask
+
+  // join
+
+  localparam int STATUS_PREV_DRAINED = 2;
+
+  longint reqs_at[SOCKS] = '{default: 0};
+
+  always @(posedge clk) begin
+    if (g_sock[0].llc_req_valid && g_sock[0].llc_req_ready) reqs_at[0]++;
+    if (g_sock[1].llc_req_valid && g_sock[1].llc_req_ready) reqs_at[1]++;
+    if (g_sock[2].llc_req_valid && g_sock[2].llc_req_ready) reqs_at[2]++;
+    if (g_sock[3].llc_req_valid && g_sock[3].llc_req_ready) reqs_at[3]++;
+  end
+
+  function automatic bit llc_req_presented(int s);
+    case (s)
+      0: return g_sock[0].llc_req_valid;
+      1: return g_sock[1].llc_req_valid;
+      2: return g_sock[2].llc_req_valid;
+      default: return g_sock[3].llc_req_valid;
+    endcase
+  endfunction
+
+  // flits queued on the links into and out of socket s
+  function automatic int link_flits_at(int s);
+    int total;
+    total = 0;
+    for (int a = 0; a < sock_count; a++) begin
+      int k;
+      int queued_here;
+      if (a == s) continue;
+      k = port_to(a, s);
+      queued_here = 0;
+      `AEG_SYS_GET(queued_here, queued)
+      total += queued_here;
+      k = port_to(s, a);
+      queued_here = 0;
+      begin
+        int b;
+        b = a;
+        a = s;
+        `AEG_SYS_GET(queued_here, queued)
+        a = b;
+      end
+      total += queued_here;
+    end
+    return total;
+  endfunction
+
+  function automatic logic [3:0] all_members();
+    return 4'((1 << sock_count) - 1);
+  endfunction
+
+  // software stops the cores: no new read, and the one presented is accepted first
+  task automatic stop_cores(int s);
+    longint start;
+    random_on[s] = 0;
+    start = cycle;
+    while (llc_req_presented(s) && cycle - start < 20_000) @(posedge sock_clk[0]);
+    if (llc_req_presented(s)) error($sformatf("s%0d read presented before the leave never accepted", s));
+  endtask
+
+  // every other socket idle and nothing on the links, while s may still present a refused read
+  task automatic quiet_but(int s);
+    longint start;
+    int quiet;
+    start = cycle;
+    quiet = 0;
+    while (quiet < 200 && cycle - start < 50_000) begin
+      bit busy;
+      @(posedge sock_clk[0]);
+      busy = link_flits_at(s) != 0;
+      for (int o = 0; o < sock_count; o++)
+        if (o != s && (llc_busy_lines(o) != 0 || llc_snoops_open(o) != 0 || llc_req_presented(o))) busy = 1;
+      quiet = busy ? 0 : quiet + 1;
+    end
+    if (quiet < 200) error($sformatf("the sockets other than s%0d never became quiet", s));
+  endtask
+
+  // reset one socket alone, then its walk, its home map and its links
+  task automatic reset_alone(int s);
+    logic [31:0] status;
+    logic [7:0] map;
+    longint start;
+    @(negedge sock_clk[0]);
+    lone_reset[s] = 1'b1;
+    wait_cycles(rnd_range(5, 20));
+    @(negedge sock_clk[0]);
+    lone_reset[s] = 1'b0;
+    wait_cycles(4);
+    start = cycle;
+    do apb_read(s, REG_STATUS, status);
+    while (!status[STATUS_INIT_DONE] && cycle - start < 2000);
+    if (!status[STATUS_INIT_DONE]) error($sformatf("s%0d STATUS.INIT_DONE never set after its own reset", s));
+    for (int i = 0; i < 4; i++) map[2*i+:2] = 2'(home_map[i]);
+    apb_write(s, REG_HOME, {16'd0, map, 8'(home_shift)});
+
+    // the members answer its initialization flits, so every port comes up
+    start = cycle;
+    do apb_read(s, REG_LINK_STATUS, status);
+    while (status[2:0] != 3'((1 << (sock_count - 1)) - 1) && cycle - start < 4000);
+    system_checks++;
+    if (status[2:0] != 3'((1 << (sock_count - 1)) - 1))
+      error($sformatf("s%0d LINK_STATUS %b after its own reset, its ports never came up", s, status[2:0]));
+    for (int o = 0; o < sock_count; o++) begin
+      if (o == s) continue;
+      reg_expect(o, REG_LINK_STATUS, 32'h7, 32'(3'((1 << (sock_count - 1)) - 1)),
+                 $sformatf("peer of s%0d after its reset", s));
+    end
+  endtask
+
+  // MODE_SHADOW.MEMBERS applied, with the departure sweep when a socket goes
+  task automatic members_apply(int s, logic [3:0] members, bit sweep, output longint flip_at);
+    mode_apply(s, mode_value(1, 8'hff, members), sweep, flip_at);
+  endtask
+
+  task automatic wait_prev_drained(int s);
+    logic [31:0] status;
+    longint start;
+    start = cycle;
+    do apb_read(s, REG_STATUS, status);
+    while (!status[STATUS_PREV_DRAINED] && cycle - start < 20_000);
+    if (!status[STATUS_PREV_DRAINED]) error($sformatf("s%0d STATUS.PREV_EPOCH_DRAINED never set", s));
+  endtask
+
+  // no valid entry names socket gone as a sharer, and no Shared entry has an empty vector
+  task automatic expect_no_sharer(int s, int gone, string where);
+    int named;
+    int empty_shared;
+    int port;
+    port = port_to(s, gone);
+    named = 0;
+    empty_shared = 0;
+    for (int bank = 0; bank < 4; bank++) begin
+      for (int set = 0; set < 256; set++) begin
+        logic [767:0] row;
+        row = row_of(s, bank, set);
+        for (int w = 0; w < 8; w++) begin
+          logic [94:0] bits;
+          bits = row[95*w+:95];
+          if (bits[94:93] == RS_INV) continue;
+          if (bits[90 + port]) named++;
+          if (bits[94:93] == RS_SHD && bits[92:90] == 3'd0) empty_shared++;
+        end
+      end
+    end
+    system_checks++;
+    if (named != 0) error($sformatf("%s: s%0d has %0d entries naming departed s%0d", where, s, named, gone));
+    if (empty_shared != 0)
+      error($sformatf("%s: s%0d has %0d Shared entries with no sharer", where, s, empty_shared));
+  endtask
+
+  // serializations of reads by s accepted after from and serialized before limit that snoop gone
+  function automatic int snooped_gone(int s, int gone, longint from, longint limit, output int total);
+    int named;
+    named = 0;
+    total = 0;
+    foreach (ev_log[i]) begin
+      longint accepted;
+      if (ev_log[i].kind != EV_SER || ev_log[i].sock != s || ev_log[i].cycle >= limit) continue;
+      accepted = -1;
+      for (int j = i - 1; j >= 0; j--) begin
+        if (ev_log[j].kind == EV_LLC_REQ && ev_log[j].sock == s && ev_log[j].addr == ev_log[i].addr) begin
+          accepted = ev_log[j].cycle;
+          break;
+        end
+      end
+      if (accepted <= from) continue;
+      total++;
+      if (ev_log[i].sset[gone]) named++;
+    end
+    return named;
+  endfunction
+
+  // an APPLY that adds gone back while the departure sweep for it runs must wait for the sweep
+  task automatic apply_during_sweep(int s, int gone, output longint removed_at, output longint added_at);
+    logic [31:0] status;
+    logic [31:0] active;
+    logic [31:0] earlier;
+    logic [3:0] without;
+    longint start;
+    int held_polls;
+    without = all_members() & ~4'(1 << gone);
+    apb_read(s, ADDR_MODE_ACTIVE, earlier);
+    apb_write(s, ADDR_MODE_SHADOW, mode_value(1, 8'hff, without));
+    apb_write(s, ADDR_APPLY, 32'd1);
+    start = cycle;
+    removed_at = -1;
+    added_at = -1;
+    do begin
+      apb_read(s, ADDR_MODE_ACTIVE, active);
+      apb_read(s, REG_STATUS, status);
+    end while (active[31] == earlier[31] && cycle - start < 20_000);
+    if (active[31] == earlier[31] || active[19:16] != without) begin
+      error($sformatf("s%0d MODE_ACTIVE %h after the APPLY that removes s%0d", s, active, gone));
+      return;
+    end
+    removed_at = cycle;
+    if (!status[STATUS_SWEEP_BUSY]) begin
+      error($sformatf("s%0d departure sweep already over when its epoch flip was read", s));
+      return;
+    end
+
+    // add it back at once
+    apb_write(s, ADDR_MODE_SHADOW, mode_value(1, 8'hff, all_members()));
+    apb_write(s, ADDR_APPLY, 32'd1);
+    earlier = active;
+    held_polls = 0;
+    start = cycle;
+    // MODE_ACTIVE is read ahead of STATUS, so a flip seen with the sweep busy is a real overlap
+    do begin
+      apb_read(s, ADDR_MODE_ACTIVE, active);
+      apb_read(s, REG_STATUS, status);
+      if (status[STATUS_SWEEP_BUSY]) begin
+        held_polls++;
+        if (!status[STATUS_APPLY_PENDING])
+          error($sformatf("s%0d APPLY_PENDING low while the departure sweep of s%0d runs", s, gone));
+      end
+      if (active[31] != earlier[31] && status[STATUS_SWEEP_BUSY])
+        error($sformatf("s%0d took s%0d back while its departure sweep still ran", s, gone));
+    end while (active[31] == earlier[31] && cycle - start < 400_000);
+    added_at = cycle;
+    system_checks++;
+    if (active !== {~earlier[31], 11'd0, all_members(), 8'hff, 7'd0, 1'b1})
+      error($sformatf("s%0d MODE_ACTIVE %h after the APPLY that adds s%0d back", s, active, gone));
+    if (held_polls == 0)
+      error($sformatf("s%0d departure sweep ended before the APPLY that adds s%0d back was seen pending", s, gone));
+    test_counts = {test_counts, $sformatf("held_polls=%0d ", held_polls)};
+  endtask
+
+  task automatic test_leave_join();
+    int gone;
+    longint departed_at;
+    longint removed_at[4];
+    longint added_at[4];
+    longint flip_at;
+    longint refused_from;
+    region_t region;
+    line_t refused;
+    logic [7:0] map;
+    int named;
+    int total;
+    int checked;
+    setup_system(4);
+    gone = 3;
+
+    // socket 3 homes no memory, so it can be reset alone
+    home_map[3] = 0;
+    for (int i = 0; i < 4; i++) map[2*i+:2] = 2'(home_map[i]);
+    for (int s = 0; s < 4; s++) apb_write(s, REG_HOME, {16'd0, map, 8'(home_shift)});
+    build_pools(4);
+    ev_on = 1;
+    traffic_on(4'b1111, 100_000);
+    wait_cycles(800);
+
+    // leave under traffic
+    stop_cores(gone);
+    leave_and_check(gone, 60_000, departed_at);
+    refused = line_at(region_at(1, 160), 3);
+    refused_from = reqs_at[gone];
+    push_read(gone, refused, 0);
+    wait_cycles(300);
+    system_checks++;
+    if (reqs_at[gone] != refused_from) error($sformatf("s%0d accepted a read after it left", gone));
+
+    // the others take it out, one of them adding it back while its sweep runs
+    fork
+      apply_during_sweep(0, gone, removed_at[0], added_at[0]);
+      members_apply(1, all_members() & ~4'(1 << gone), 1, removed_at[1]);
+      members_apply(2, all_members() & ~4'(1 << gone), 1, removed_at[2]);
+    join
+    wait_cycles(200);
+    for (int s = 0; s < 3; s++) random_left[s] = 0;
+    for (int s = 0; s < 3; s++) stop_cores(s);
+    quiet_but(gone);
+
+    // reads taken after the removal snoop it no more
+    checked = 0;
+    for (int s = 0; s < 3; s++) begin
+      longint limit;
+      limit = (s == 0) ? added_at[0] : 64'h7fff_ffff_ffff;
+      named = snooped_gone(s, gone, removed_at[s], limit, total);
+      checked += total;
+      if (named != 0) error($sformatf("s%0d snooped departed s%0d in %0d of %0d reads after removing it", s, gone, named, total));
+    end
+    if (checked == 0) error("no read was serialized between a removal and the return");
+
+    // alone reset, which also drops the refused read
+    reset_alone(gone);
+    drain("departure sweeps");
+    for (int s = 0; s < 3; s++) expect_no_sharer(s, gone, "after the departure sweeps");
+    check_inclusion("after the departure sweeps");
+
+    // join
+    members_apply(1, all_members(), 0, added_at[1]);
+    members_apply(2, all_members(), 0, added_at[2]);
+    for (int s = 0; s < 4; s++) wait_prev_drained(s);
+
+    // its new sharer bits stay: a later RdOwn by socket 0 must snoop it
+    region = region_at(1, 255);
+    read_line(0, line_at(region, 0), 0, GRANT_E);
+    drain("learn");
+    expect_entry(0, line_at(region, 0), RS_PRV, 0);
+    read_line(gone, line_at(region, 1), 0, GRANT_E);
+    drain("rejoined read");
+    expect_entry(0, line_at(region, 0), RS_SHD, 3'(1 << port_to(0, gone)));
+    read_line(0, line_at(region, 3), 1, GRANT_E);
+    expect_sset(line_at(region, 3), 0, 4'(1 << gone), "RdOwn after the rejoined socket read the region");
+    drain("rejoined");
+
+    traffic_on(4'b1111, 150);
+    traffic_off("after the join");
+    for (int s = 0; s < 4; s++) expect_errors(s, 4'b0000, "ERR_STATUS after leave and join");
+    check_memory(1);
+    flush_all();
+    check_memory(0);
+    test_counts = {test_counts, $sformatf("departed_at=%0d reads_checked=%0d ", departed_at, checked)};
+  endtask
+
+`undef AEG_SYS_LINKS
+`undef AEG_SYS_GET

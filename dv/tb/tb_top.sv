@@ -56,6 +56,7 @@ module tb_top;
   wire sock_busy[SOCKS];
   logic sock_clk[SOCKS];
   logic sock_rst_n[SOCKS];
+  bit lone_reset[SOCKS] = '{default: 0};
 
   // latency probe on socket 0
   longint probe_accept_cycle = -1;
@@ -104,7 +105,7 @@ module tb_top;
     wire [2:0] lnk_rx_ready;
 
     assign sock_clk[s] = (s < sock_count) ? clk : 1'b0;
-    assign sock_rst_n[s] = (s < sock_count) ? rst_n : 1'b0;
+    assign sock_rst_n[s] = (s < sock_count) ? rst_n && !lone_reset[s] : 1'b0;
 
     for (genvar k = 0; k < 3; k++) begin : g_port
       assign link_tx_valid[s][k] = lnk_tx_valid[k];
@@ -1616,6 +1617,7 @@ module tb_top;
       "unexpected": test_unexpected();
       "stalled_home": test_stalled_home();
       "departed_llc": test_departed_llc();
+      "leave_join": test_leave_join();
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
