@@ -1003,5 +1003,71 @@
     test_counts = {test_counts, $sformatf("departed_at=%0d reads_checked=%0d ", departed_at, checked)};
   endtask
 
+  // MC-4 and MC-5: a leave behind a read that has not looked up, then a reset alone and a rejoin
+  task automatic test_mc4_leave_read();
+    int c;
+    int raced;
+    logic [7:0] map;
+    setup_system(3);
+    c = 2;
+    ev_on = 1;
+    steady_links(20);
+    home_map[2] = 0;
+    home_map[3] = 1;
+    for (int i = 0; i < 4; i++) map[2*i+:2] = 2'(home_map[i]);
+    for (int s = 0; s < 3; s++) apb_write(s, REG_HOME, {16'd0, map, 8'(home_shift)});
+    raced = 0;
+    for (int r = 0; r < 4; r++) begin
+      line_t y;
+      longint accepted_from;
+      longint leave_at;
+      longint departed_at;
+      longint flip_at;
+      ev_t ser;
+      y = line_at(region_at(r % 2, 170 + r), 9);
+
+      // the read of y waits behind the writeback tracker of y
+      read_line(c, y, 1, GRANT_E);
+      store_line(c, y);
+      read_line(0, line_at(region_at(r % 2, 170 + r), 10), 0);
+      drain("holder");
+      evict_line(c, y);
+      accepted_from = reqs_at[c];
+      push_read(c, y, 0);
+      while (reqs_at[c] == accepted_from) @(posedge sock_clk[0]);
+      wait_cycles(3 * r);
+      leave_at = cycle;
+      leave_and_check(c, 40_000, departed_at);
+      ser = find_event(EV_SER, c, y, -1, leave_at);
+      if (ser.cycle >= 0) raced++;
+      if (count_events(EV_FILL, c, y, -1, leave_at - 3 * r - 2) == 0)
+        error($sformatf("round %0d: read of line=%h accepted before the leave was never filled", r, y));
+      drain($sformatf("round %0d departed", r));
+      expect_filter_empty(c, $sformatf("round %0d", r));
+
+      // the others take it out, it is reset alone and comes back
+      fork
+        members_apply(0, 4'b0011, 1, flip_at);
+        members_apply(1, 4'b0011, 1, flip_at);
+      join
+      quiet_but(c);
+      reset_alone(c);
+      fork
+        members_apply(0, 4'b0111, 0, flip_at);
+        members_apply(1, 4'b0111, 0, flip_at);
+      join
+      for (int s = 0; s < 3; s++) wait_prev_drained(s);
+      read_line(c, line_at(region_at(0, 180 + r), 4), 0, GRANT_E);
+      read_line(c, line_at(region_at(1, 180 + r), 5), 1, GRANT_E);
+      drain($sformatf("round %0d rejoined", r));
+      for (int s = 0; s < 3; s++) expect_errors(s, 4'b0000, $sformatf("round %0d", r));
+    end
+    check_memory(1);
+    flush_all();
+    check_memory(0);
+    test_counts = $sformatf("serialized_after_leave=%0d ", raced);
+    if (raced == 0) error("no read was still waiting for its lookup when LEAVE was written");
+  endtask
+
 `undef AEG_SYS_LINKS
 `undef AEG_SYS_GET

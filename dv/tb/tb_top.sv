@@ -1618,6 +1618,7 @@ module tb_top;
       "stalled_home": test_stalled_home();
       "departed_llc": test_departed_llc();
       "leave_join": test_leave_join();
+      "mc4_leave_read": test_mc4_leave_read();
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
