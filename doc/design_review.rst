@@ -83,15 +83,16 @@ Tests are named as bench/test (``make test`` runs them, list in
      - data corruption
      - The flush starts only after every read tracker of the leaving socket
        has retired.
-     - message model switch MC-4 (confirmed); no simulation test yet
+     - top/mc4_leave_read, top/departed_llc; message model switch MC-4
+       (confirmed)
    * - DR-09
      - A socket reset alone never gets credits back, because its peer never
        answers the initialization flit.
      - deadlock
      - A port that is up and receives an initialization flit answers with
        one of its own.
-     - message model switch MC-5 (not confirmed within the time limit); no
-       simulation test yet
+     - top/mc4_leave_read, top/leave_join; message model switch MC-5 (not
+       confirmed within the time limit)
    * - DR-10
      - Home trackers and credits sized by the round trip instead of the
        credit loop carry half the reads that 0.85 lookups per clock need.
@@ -165,4 +166,4 @@ Tests are named as bench/test (``make test`` runs them, list in
      - data corruption
      - An APPLY that adds a socket back is held until any departure sweep
        for that socket has finished. Request acceptance continues.
-     - no test yet, the join and leave tests are not built
+     - top/leave_join

@@ -433,8 +433,8 @@ The scenarios of the protocol model map onto these tests as follows. MC-1 is
 ``dr01_dirty_replay``, MC-6 is ``mc6_pin``, MC-7 is ``dr04_sweep`` and MC-8 is
 ``mc8_wake``. MC-6, MC-7 and MC-8 are pipeline races, so the tests see only
 their outcome at the ports and cannot tell which pipeline stage acted. MC-4
-and MC-5 need leave, join and the lone reset of a socket, which the testbench
-does not drive yet.
+and MC-5 are both ``mc4_leave_read``, and MC-5 is also part of
+``leave_join``.
 
 Register, link error and mode tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -499,6 +499,100 @@ flit and its data flits.
        at least one back-to-back APPLY must show ``APPLY_PENDING`` while the
        previous epoch drains.
 
+Reset, stray message, stall and membership tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests live in ``dv/tb/tb_tests_system.svh``, which is included in
+``tb_top``. They use two features of the link model. It can put a test's
+flits on the receive side of any bridge port, a header flit and its data
+flits always together, and it can hold back the read and writeback credit
+returns of one direction. Held credits are taken out of the header flits
+that carried them and returned later in credit-only header flits of at most
+seven credits each. A socket can also be reset alone while the others keep
+running. Socket 3 in ``leave_join`` and socket 2 in ``mc4_leave_read`` home no
+memory, as the interface specification requires of a socket reset alone.
+
+.. list-table:: Reset, stray message, stall and membership tests
+   :header-rows: 1
+
+   * - Test
+     - Sockets
+     - What it covers
+   * - ``apb_reset``
+     - 2
+     - An APB read and a write are started in six resets of random length:
+       with both phases while ``rst_n`` is low, with the setup phase at the
+       last edge of the reset, and with the access phase in the first cycle
+       after reset ends. No transfer may complete while ``rst_n`` is low or
+       at the first two edges after it rises, every transfer must complete
+       by the fourth edge, the one in the first cycle after reset ends at
+       the third, reads must return the reset values of ``ID``, ``HOME`` and
+       ``MODE_SHADOW``, and the write must take effect. Each reset is
+       followed by a read on each socket.
+   * - ``unexpected``
+     - 3
+     - Sockets 1 and 2 run random traffic to regions homed at 1 and 2, so
+       socket 0 has no requester or home tracker in use. Socket 0 receives
+       from socket 2 a stray CompData, SnpRsp, SnpData, WbData, CompAck and
+       WbGo, one at a time. Each must set ``ERR_STATUS.UNEXPECTED`` alone,
+       with ``ERR_INFO`` holding source socket 2, the opcode, code 2 and the
+       line address bits, and ``irq`` must follow ``IRQ_EN``. A flit with
+       three strays must keep the first in ``ERR_INFO``, a reserved opcode
+       ahead of a stray must be captured first, and strays arriving on two
+       ports in one cycle must leave one of them in ``ERR_INFO``, not a mix.
+       No stray may be filled or written to memory, the other bridges report
+       nothing, and traffic passes every check.
+   * - ``stalled_home``
+     - 4
+     - Socket 0 fills lines of homes 0, 2 and 3 under random traffic on
+       every socket, first with every home open. Home 1 then holds back
+       every request credit it returns to socket 0, 24 reads to home 1 are
+       sent (8 of them must still wait), and the same traffic runs for
+       3,000 cycles. Socket 0 must fill at least 70% as many reads as with
+       every home open, and every waiting read must be filled once the
+       credits are returned.
+   * - ``departed_llc``
+     - 3
+     - Socket 2 holds lines of four regions, so the flush fits the four
+       back-invalidation slots. Its LLC holds every BackInv answer for 3,000
+       cycles and other snoop answers for up to 400, while sockets 0 and 1
+       take some of its lines with RdOwn. ``STATUS`` is polled from the
+       write of ``LEAVE``. When ``DEPARTED`` is first read, the LLC must hold
+       no line and have no snoop, BackInv, read or eviction open, and this
+       must come after the held answers were let go. The filter must then
+       be empty.
+   * - ``leave_join``
+     - 4
+     - Under random traffic socket 3 stops its reads and leaves, with the
+       same check at ``DEPARTED``, and a read presented afterwards must not
+       be accepted. The others remove socket 3 from their member masks.
+       Socket 0 applies the return of socket 3 as soon as its departure
+       sweep shows in ``STATUS``, and while ``SWEEP_BUSY`` is read high
+       ``APPLY_PENDING`` must be high and ``MODE_ACTIVE`` must not change.
+       Reads accepted after a removal must not snoop socket 3. Socket 3 is
+       then reset alone, and its ports must come up with its peers'
+       answers. After the sweeps no filter entry may name socket 3 and no
+       Shared entry may have an empty vector. Once every member has socket
+       3 back and reports its previous epoch drained, socket 3 reads a line
+       of a region Private at socket 0 (set 255, swept last). The entry at
+       socket 0 must become Shared with socket 3 alone, and a RdOwn by
+       socket 0 must snoop socket 3. Random traffic then runs on all four.
+   * - ``mc4_leave_read``
+     - 3
+     - Four rounds of MC-4 and MC-5. Socket 2 writes back a dirty line and
+       reads it again, so the read waits behind the writeback tracker, and
+       ``LEAVE`` is written 0 to 9 cycles after the read is accepted. The
+       read must be filled, ``DEPARTED`` must find the LLC empty, and the
+       filter must be empty. Sockets 0 and 1 remove socket 2, it is reset
+       alone, both take it back, and it must complete a read from each
+       home. At least one read must be serialized after its ``LEAVE``.
+
+The rate asked of ``stalled_home`` is the test's own, because the interface
+specification gives none. The rule that ``apb_reset`` checks, no
+transfer before the synchronized reset has ended, is stricter than the Clock
+and reset section of the interface specification, which lets a read complete
+in the first cycle after ``rst_n`` rises.
+
 Cover points
 ------------
 
@@ -553,9 +647,8 @@ The ``COVER`` line reports the following counts.
 Not covered
 -----------
 
-The testbench does not yet drive join and leave, a header flit before a port
-is up, an initialization flit with the wrong socket number, or a reset of one
-socket alone. The event counters are only read, because the specification
+The testbench does not yet drive a header flit before a port is up or an
+initialization flit with the wrong socket number. The event counters are only read, because the specification
 does not list them. The cover point ``snoop_held_cycles`` has stayed at
 zero in every run so far, because the bridge accepts ``llc_wb`` before a
 snoop to the same line falls due, so the rule that holds a snoop behind a
