@@ -1069,5 +1069,116 @@
     if (raced == 0) error("no read was still waiting for its lookup when LEAVE was written");
   endtask
 
+  // corner cases at four sockets
+
+  function automatic int way_of(int s, region_t region);
+    logic [767:0] row;
+    row = row_of(s, int'(region[1:0]), int'(region[9:2]));
+    for (int w = 0; w < 8; w++)
+      if (row[95*w+93+:2] != RS_INV && row[95*w+:26] == region[35:10]) return w;
+    return -1;
+  endfunction
+
+  // APPLY of a new mode on one bridge, returning once MODE_ACTIVE has flipped
+  task automatic apply_now(int s, logic [31:0] shadow);
+    logic [31:0] earlier;
+    logic [31:0] active;
+    longint start;
+    apb_read(s, ADDR_MODE_ACTIVE, earlier);
+    apb_write(s, ADDR_MODE_SHADOW, shadow);
+    apb_write(s, ADDR_APPLY, 32'd1);
+    start = cycle;
+    do apb_read(s, ADDR_MODE_ACTIVE, active);
+    while (active[31] == earlier[31] && cycle - start < 20_000);
+    if (active[31] == earlier[31]) error($sformatf("s%0d MODE_ACTIVE never flipped after APPLY of %h", s, shadow));
+  endtask
+
+  // a way mask of 0x0F while hits pin ways 0 to 3 and one way outside the mask
+  task automatic test_mask_pinned();
+    region_t regions[9];
+    int ways[8];
+    region_t pinned[$];
+    line_t pins[$];
+    line_t miss;
+    logic [31:0] status;
+    longint start;
+    int busy_polls;
+    setup_system(4);
+    build_pools(4);
+    ev_on = 1;
+    llc_capacity = 128;
+    for (int k = 0; k < 9; k++) regions[k] = region_at(1, 255) + 36'(k << 10);
+    for (int k = 0; k < 8; k++) read_line(0, line_at(regions[k], k), k % 2);
+    drain("set full");
+    for (int k = 0; k < 8; k++) begin
+      ways[k] = way_of(0, regions[k]);
+      if (ways[k] < 0) error($sformatf("region %h not in the filter", regions[k]));
+    end
+    for (int w = 0; w < 8; w++) begin
+      if (w > 3 && w != 5) continue;
+      for (int k = 0; k < 8; k++) if (ways[k] == w) pinned.push_back(regions[k]);
+    end
+    if (pinned.size() != 5) error($sformatf("%0d regions found in ways 0 to 3 and 5", pinned.size()));
+
+    // hits held unfilled pin their ways, the sweep starts behind them
+    apply_now(0, mode_value(1, 8'h0f, all_members()));
+    rsp_ready_pct = 0;
+    foreach (pinned[i]) begin
+      pins.push_back(line_at(pinned[i], 40 + i));
+      push_read(0, pins[i], 0);
+    end
+
+    // lookups of one set need not follow acceptance order, so the miss waits for every pin
+    start = cycle;
+    foreach (pins[i])
+      while (count_events(EV_SER, 0, pins[i], -1, start) == 0 && cycle - start < 2000) wait_cycles(4);
+    foreach (pins[i])
+      if (count_events(EV_SER, 0, pins[i], -1, start) == 0) error($sformatf("hit on line=%h never sent", pins[i]));
+    miss = line_at(regions[8], 0);
+    push_read(0, miss, 0);
+    start = cycle;
+    busy_polls = 0;
+    while (cycle - start < 2000) begin
+      apb_read(0, REG_STATUS, status);
+      if (status[STATUS_SWEEP_BUSY]) busy_polls++;
+      else begin
+        error("way sweep finished while an entry outside the mask was pinned");
+        break;
+      end
+    end
+    if (count_events(EV_SER, 0, miss, -1, start) != 0)
+      error($sformatf("miss line=%h was sent at %0d while every active way of its set was pinned, now in way %0d",
+                      miss, find_event(EV_SER, 0, miss, -1, start).cycle, way_of(0, regions[8])));
+    wait_cycles(20);
+    if (way_of(0, pinned[pinned.size() - 1]) < 0) error("the pinned entry outside the mask was removed");
+    system_checks++;
+
+    // fills let go: the pins retire, the sweep ends and the miss takes a way of the mask
+    rsp_ready_pct = 70;
+    wait_filled(0, miss, start);
+    foreach (pins[i]) wait_filled(0, pins[i], start);
+    start = cycle;
+    do apb_read(0, REG_STATUS, status);
+    while (status[STATUS_SWEEP_BUSY] && cycle - start < 40_000);
+    if (status[STATUS_SWEEP_BUSY]) error("way sweep never finished after the pins retired");
+    drain("sweep");
+    check_inclusion("after the sweep");
+    begin
+      int per_way[8];
+      ways_in_use(0, per_way);
+      for (int w = 4; w < 8; w++)
+        if (per_way[w] != 0) error($sformatf("s0 holds %0d entries in way %0d outside mask 0x0f", per_way[w], w));
+    end
+    if (way_of(0, regions[8]) < 0 || way_of(0, regions[8]) > 3)
+      error($sformatf("the miss region sits in way %0d under mask 0x0f", way_of(0, regions[8])));
+    apply_now(0, mode_value(1, 8'hff, all_members()));
+    traffic_on(4'b1111, 150);
+    traffic_off("after the sweep");
+    check_memory(1);
+    flush_all();
+    check_memory(0);
+    test_counts = $sformatf("sweep_busy_polls=%0d ", busy_polls);
+  endtask
+
 `undef AEG_SYS_LINKS
 `undef AEG_SYS_GET

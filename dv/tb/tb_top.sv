@@ -1619,6 +1619,7 @@ module tb_top;
       "departed_llc": test_departed_llc();
       "leave_join": test_leave_join();
       "mc4_leave_read": test_mc4_leave_read();
+      "mask_pinned": test_mask_pinned();
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
