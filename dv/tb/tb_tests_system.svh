@@ -599,6 +599,16 @@
     endcase
   endfunction
 
+  // no llc snoop while DEPARTED is set, until the socket is reset
+  bit departed_watch[SOCKS] = '{default: 0};
+
+  always @(posedge clk) begin
+    if (departed_watch[0] && g_sock[0].llc_snp_valid) error("s0 llc snoop sent while DEPARTED is set");
+    if (departed_watch[1] && g_sock[1].llc_snp_valid) error("s1 llc snoop sent while DEPARTED is set");
+    if (departed_watch[2] && g_sock[2].llc_snp_valid) error("s2 llc snoop sent while DEPARTED is set");
+    if (departed_watch[3] && g_sock[3].llc_snp_valid) error("s3 llc snoop sent while DEPARTED is set");
+  end
+
   // write LEAVE and poll STATUS until DEPARTED; at that read the llc must hold nothing and
   // have no snoop or BackInv open
   task automatic leave_and_check(int s, int limit, output longint departed_at);
@@ -611,6 +621,7 @@
       apb_read(s, REG_STATUS, status);
       if (status[STATUS_DEPARTED]) begin
         departed_at = cycle;
+        departed_watch[s] = 1;
         system_checks++;
         if (llc_snoops_open(s) != 0)
           error($sformatf("s%0d DEPARTED with %0d llc snoops or responses open, the last response accepted at %0d",
@@ -770,6 +781,7 @@
     longint start;
     @(negedge sock_clk[0]);
     lone_reset[s] = 1'b1;
+    departed_watch[s] = 0;
     wait_cycles(rnd_range(5, 20));
     @(negedge sock_clk[0]);
     lone_reset[s] = 1'b0;
@@ -1178,6 +1190,106 @@
     flush_all();
     check_memory(0);
     test_counts = $sformatf("sweep_busy_polls=%0d ", busy_polls);
+  endtask
+
+  // a leave while the socket's snoop answers are still on the links
+  task automatic test_leave_rsp_on_link();
+    int c;
+    line_t lines[$];
+    int takers[$];
+    logic [7:0] map;
+    longint departed_at;
+    longint flip_at[4];
+    longint start;
+    int in_flight;
+    setup_system(4);
+    c = 3;
+    ev_on = 1;
+    home_map[3] = 0;
+    for (int i = 0; i < 4; i++) map[2*i+:2] = 2'(home_map[i]);
+    for (int s = 0; s < 4; s++) apb_write(s, REG_HOME, {16'd0, map, 8'(home_shift)});
+    llc_capacity = 64;
+    for (int r = 0; r < 6; r++) begin
+      line_t addr;
+      addr = line_at(region_at(r % 3, 190 + r), 3 * r + 1);
+      read_line(c, addr, 1, GRANT_E);
+      store_line(c, addr);
+      lines.push_back(addr);
+      takers.push_back(r % 3);
+    end
+    drain("dirty at the leaving socket");
+
+    // slow links, quick llc answers: the SnpData are still travelling when LEAVE is written
+    steady_links(1500);
+    snp_delay_max = 0;
+    stop_cores(c);
+    start = cycle;
+    foreach (lines[i]) push_read(takers[i], lines[i], 1);
+    while (held[c].num() != 0 && cycle - start < 20_000) @(posedge sock_clk[0]);
+    leave_and_check(c, 20_000, departed_at);
+    in_flight = link_flits_at(c);
+    foreach (lines[i]) wait_filled(takers[i], lines[i], start);
+    foreach (lines[i])
+      if (state_of(takers[i], lines[i]) == ST_I) error($sformatf("line=%h lost", lines[i]));
+    fork
+      members_apply(0, 4'b0111, 1, flip_at[0]);
+      members_apply(1, 4'b0111, 1, flip_at[1]);
+      members_apply(2, 4'b0111, 1, flip_at[2]);
+    join
+    drain("removed");
+    for (int s = 0; s < 3; s++) expect_no_sharer(s, c, "after the removal");
+    steady_links(20);
+
+    // reads of the same regions go on without the departed socket
+    foreach (lines[i]) begin
+      line_t other;
+      other = line_at(region_of(lines[i]), 50 + i);
+      read_line((takers[i] + 1) % 3, other, 1, GRANT_E);
+      if (last_ser_sset[c]) error($sformatf("read of line=%h after the removal snooped departed s%0d", other, c));
+    end
+    drain("after the removal");
+    check_memory(1);
+    for (int s = 0; s < 4; s++) expect_errors(s, 4'b0000, "ERR_STATUS after the leave");
+    flush_all();
+    check_memory(0);
+    test_counts = $sformatf("flits_in_flight_at_departed=%0d ", in_flight);
+    if (in_flight == 0) error("no flit of the leaving socket was on a link when DEPARTED was read");
+  endtask
+
+  // link errors on two ports in consecutive cycles: both counted, the first captured
+  task automatic test_link_errors_ports();
+    logic [255:0] type3[$];
+    logic [255:0] credit[$];
+    setup_system(3);
+    build_pools(3);
+    type3.push_back(flit_of_type(2'd3));
+    credit.push_back(flit_with_credit(0, 7));
+    for (int t = 0; t < 4; t++) begin
+      int first;
+      first = t % 2;
+      apb_write(0, ADDR_ERR_STATUS, 32'hf);
+      @(negedge sock_clk[0]);
+      if (t < 2) begin
+        sys_inject(0, first, type3);
+        @(negedge sock_clk[0]);
+        sys_inject(0, 1 - first, credit);
+      end else begin
+        sys_inject(0, first, credit);
+        @(negedge sock_clk[0]);
+        sys_inject(0, 1 - first, type3);
+      end
+      wait_cycles(40);
+      expect_errors(0, 4'b0011, $sformatf("trial %0d: errors on two ports in consecutive cycles", t));
+      expect_err_info(0, first, t < 2 ? ERR_FLIT : ERR_CREDIT, $sformatf("trial %0d: first of two ports", t));
+      system_checks++;
+    end
+    apb_write(0, ADDR_ERR_STATUS, 32'hf);
+    for (int s = 1; s < 3; s++) expect_errors(s, 4'b0000, "bridge without errors");
+    traffic_on(4'b0111, 300);
+    traffic_off("after the errors");
+    expect_errors(0, 4'b0000, "after the errors");
+    check_memory(1);
+    test_counts = $sformatf("pairs=%0d ", system_checks);
   endtask
 
 `undef AEG_SYS_LINKS

@@ -1620,6 +1620,8 @@ module tb_top;
       "leave_join": test_leave_join();
       "mc4_leave_read": test_mc4_leave_read();
       "mask_pinned": test_mask_pinned();
+      "leave_rsp_on_link": test_leave_rsp_on_link();
+      "link_errors_ports": test_link_errors_ports();
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
