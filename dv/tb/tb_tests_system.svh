@@ -1292,5 +1292,86 @@
     test_counts = $sformatf("pairs=%0d ", system_checks);
   endtask
 
+  // a read of one line kept open across two APPLYs, with another socket's read of the line behind it
+  task automatic test_epoch_line();
+    int held_polls;
+    setup_system(4);
+    ev_on = 1;
+    held_polls = 0;
+    for (int t = 0; t < 3; t++) begin
+      region_t region;
+      line_t x;
+      line_t y;
+      logic [31:0] before_mode;
+      logic [31:0] active;
+      logic [31:0] status;
+      longint start;
+      longint opened;
+      int other;
+      other = 1 + t;
+      region = region_at(t % 4, 200 + t);
+      x = line_at(region, 5);
+      y = line_at(region, 6);
+      read_line(0, line_at(region, 0), 0, GRANT_E);
+      drain("learn");
+      expect_entry(0, x, RS_PRV, 0);
+
+      // x open in the old epoch, its fill held
+      rsp_ready_pct = 0;
+      start = cycle;
+      opened = cycle;
+      push_read(0, x, 1);
+      while (count_events(EV_SER, 0, x, -1, start) == 0 && cycle - start < 5000) @(posedge sock_clk[0]);
+      expect_sset(x, 0, 4'b0000, "read of x in a Private region");
+      apply_now(0, mode_value(0, 8'hff, all_members()));
+      if (state_of(0, x) != ST_I) error("the fill of x was not held");
+      push_read(other, x, 1);
+      wait_cycles(200);
+      if (count_events(EV_SER, other, x, -1, start) != 0)
+        error($sformatf("s%0d read of x serialized while the read of x by s0 is open", other));
+
+      // the second APPLY waits for the old epoch, which holds x
+      apb_read(0, ADDR_MODE_ACTIVE, before_mode);
+      apb_write(0, ADDR_MODE_SHADOW, mode_value(1, 8'hff, all_members()));
+      apb_write(0, ADDR_APPLY, 32'd1);
+      for (int p = 0; p < 100; p++) begin
+        apb_read(0, REG_STATUS, status);
+        apb_read(0, ADDR_MODE_ACTIVE, active);
+        held_polls++;
+        if (!status[STATUS_APPLY_PENDING] || status[STATUS_PREV_DRAINED] || active !== before_mode) begin
+          error($sformatf("trial %0d: APPLY not held while the old epoch's read is open: STATUS %h MODE_ACTIVE %h",
+                          t, status, active));
+          break;
+        end
+      end
+
+      // let the fills go: x fills, the other read follows, the epoch flips again
+      rsp_ready_pct = 70;
+      wait_filled(0, x, start);
+      wait_filled(other, x, start);
+      start = cycle;
+      do apb_read(0, ADDR_MODE_ACTIVE, active);
+      while (active[31] == before_mode[31] && cycle - start < 20_000);
+      if (active !== {~before_mode[31], 11'd0, all_members(), 8'hff, 7'd0, 1'b1})
+        error($sformatf("trial %0d: MODE_ACTIVE %h after the old epoch drained", t, active));
+      if (find_event(EV_SER, other, x, -1, opened).sset[0] != 1'b1)
+        error($sformatf("trial %0d: s%0d read of x did not snoop s0", t, other));
+      drain("trial");
+      if (state_of(other, x) != ST_E || state_of(0, x) != ST_I)
+        error($sformatf("trial %0d: x ends %s at s0 and %s at s%0d", t, st_name(state_of(0, x)),
+                        st_name(state_of(other, x)), other));
+
+      // a new read of the region takes the mode of the new epoch
+      read_line(0, y, 0);
+      if (last_ser_addr === y && last_ser_sset[other] !== 1'b1)
+        error($sformatf("trial %0d: read of y after s%0d took x did not snoop it", t, other));
+      drain("after");
+    end
+    check_memory(1);
+    flush_all();
+    check_memory(0);
+    test_counts = $sformatf("held_polls=%0d ", held_polls);
+  endtask
+
 `undef AEG_SYS_LINKS
 `undef AEG_SYS_GET

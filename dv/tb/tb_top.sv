@@ -1622,6 +1622,7 @@ module tb_top;
       "mask_pinned": test_mask_pinned();
       "leave_rsp_on_link": test_leave_rsp_on_link();
       "link_errors_ports": test_link_errors_ports();
+      "epoch_line": test_epoch_line();
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
