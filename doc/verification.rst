@@ -586,6 +586,43 @@ memory, as the interface specification requires of a socket reset alone.
        filter must be empty. Sockets 0 and 1 remove socket 2, it is reset
        alone, both take it back, and it must complete a read from each
        home. At least one read must be serialized after its ``LEAVE``.
+   * - ``mask_pinned``
+     - 4
+     - Socket 0 fills the eight ways of set 255 of one bank and applies a
+       ``WAY_MASK`` of 0x0F. With fills held, it then hits the regions in ways
+       0 to 3 and 5, and once those reads are serialized, misses a ninth
+       region of the set. For 2,000 cycles ``SWEEP_BUSY`` must stay high, the
+       pinned entry in way 5 must stay, and the miss must not be sent. Once the
+       fills are let go the sweep must end, no entry may remain in ways 4 to
+       7, and the new region must sit in ways 0 to 3.
+   * - ``leave_rsp_on_link``
+     - 4
+     - Socket 3 holds six dirty lines homed at sockets 0, 1 and 2, whose
+       RdOwn take them while every link has a latency of 1,500 cycles. Socket
+       3 writes ``LEAVE`` as soon as its LLC has answered, and ``DEPARTED``
+       must be read while its answers are still on the links, with the same
+       check as ``departed_llc``. Every RdOwn must get the dirty data. The
+       others then remove socket 3, their filters must no longer name it, and
+       their reads of the same regions must not snoop it. While ``DEPARTED``
+       is set, in this test and in ``departed_llc``, ``leave_join`` and
+       ``mc4_leave_read``, no snoop may be sent on ``llc_snp`` until the
+       socket is reset.
+   * - ``link_errors_ports``
+     - 3
+     - Socket 0 receives a reserved flit type on one port and a read credit
+       return above the grant on the other port one cycle later, in four
+       orders of port and error. ``ERR_STATUS`` must show both errors and
+       ``ERR_INFO`` the first, with its port. Random traffic follows.
+   * - ``epoch_line``
+     - 4
+     - In three trials socket 0 sends an unsnooped RdOwn of line x of a
+       Private region with its fill held, then applies ``FILTER_EN`` 0, which
+       must flip while the read is open. Another socket's RdOwn of x must
+       not be serialized meanwhile. A second APPLY (``FILTER_EN`` 1) must stay
+       pending, with ``PREV_EPOCH_DRAINED`` low and ``MODE_ACTIVE``
+       unchanged, for 100 polls. Once the fills are let go, both reads must
+       complete, the other read snooping socket 0, the epoch must flip, and a
+       new read of the region by socket 0 must snoop the socket that took x.
 
 The rate asked of ``stalled_home`` is the test's own, because the interface
 specification gives none. The rule that ``apb_reset`` checks, no
