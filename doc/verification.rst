@@ -623,6 +623,16 @@ memory, as the interface specification requires of a socket reset alone.
        unchanged, for 100 polls. Once the fills are let go, both reads must
        complete, the other read snooping socket 0, the epoch must flip, and a
        new read of the region by socket 0 must snoop the socket that took x.
+   * - ``snoop_then_read``
+     - 3
+     - Socket 0 holds a region Private (homed at 1) and socket 2 reads
+       another line of it. In 15 trials socket 0 reads a third line from 14
+       to 28 cycles after the point where the read of socket 2 is
+       serialized, so its lookup falls around the snoop's. A read whose first
+       serialization has socket 2 in its snoop set looked up after the snoop
+       and must be serialized once with no replay. The other trials are
+       judged as in ``downgrade_race_2s``, and at least one read must look
+       up after the snoop.
 
 The rate asked of ``stalled_home`` is the test's own, because the interface
 specification gives none. The rule that ``apb_reset`` checks, no

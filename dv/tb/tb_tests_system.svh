@@ -1373,5 +1373,57 @@
     test_counts = $sformatf("held_polls=%0d ", held_polls);
   endtask
 
+  // a read that looks up after a snoop of its region has the snooper in its set and is never replayed
+  task automatic test_snoop_then_read();
+    int delta;
+    int after;
+    delta = -1;
+    after = 0;
+    setup_system(3);
+    ev_on = 1;
+    steady_links(20);
+    snp_delay_max = 0;
+    for (int t = 0; t < 16; t++) begin
+      region_t region;
+      line_t y;
+      longint start;
+      ev_t first;
+      ev_t last;
+      int count;
+      region = region_at(1, 220 + t);
+      y = line_at(region, 2);
+      read_line(0, line_at(region, 0), 0, GRANT_E);
+      drain("learn");
+      expect_entry(0, line_at(region, 0), RS_PRV, 0);
+      start = cycle;
+      push_read(2, line_at(region, 1), t % 2);
+      if (delta < 0) begin
+        // first pass measures the path from the read of s2 to its serialization at home 1
+        wait_filled(2, line_at(region, 1), start);
+        delta = int'(find_event(EV_SER, 2, line_at(region, 1), -1, start).cycle - start);
+        drain("calibration");
+        continue;
+      end
+
+      // s0 reads around the time the snoop reaches it
+      wait_cycles(delta + 14 + t);
+      push_read(0, y, t % 3 == 0);
+      wait_filled(2, line_at(region, 1), start);
+      wait_filled(0, y, start);
+      drain("trial");
+      sers_of(0, y, start, first, last, count);
+      if (count != 0 && first.sset[2]) begin
+        after++;
+        if (count_events(EV_REQ, 0, y, 1, start) != 0 || count != 1)
+          error($sformatf("trial %0d: read of line=%h snooped s2 at its lookup and was replayed", t, y));
+      end
+      classify_race(0, 2, y, line_at(region, 1), 20, start, $sformatf("offset %0d", t));
+      system_checks++;
+    end
+    test_counts = $sformatf("delta=%0d after_snoop=%0d replayed=%0d apart=%0d ", delta, after, race_replayed,
+                            race_apart);
+    if (after == 0) error("no read looked up after the snoop of its region");
+  endtask
+
 `undef AEG_SYS_LINKS
 `undef AEG_SYS_GET

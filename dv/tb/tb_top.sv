@@ -1623,6 +1623,7 @@ module tb_top;
       "leave_rsp_on_link": test_leave_rsp_on_link();
       "link_errors_ports": test_link_errors_ports();
       "epoch_line": test_epoch_line();
+      "snoop_then_read": test_snoop_then_read();
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
