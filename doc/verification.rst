@@ -548,7 +548,7 @@ memory, as the interface specification requires of a socket reset alone.
        every socket, first with every home open. Home 1 then holds back
        every request credit it returns to socket 0, 24 reads to home 1 are
        sent (8 of them must still wait), and the same traffic runs for
-       3,000 cycles. Socket 0 must fill at least 70% as many reads as with
+       2,000 cycles. Socket 0 must fill at least 70% as many reads as with
        every home open, and every waiting read must be filled once the
        credits are returned.
    * - ``departed_llc``

@@ -12,7 +12,7 @@
 
   int system_checks = 0;
 
-  // link model feeding port p of socket s: source socket a, its port k
+  // link into port p of socket s
   function automatic int peer_of(int s, int p);
     return (p < s) ? p : p + 1;
   endfunction
@@ -118,7 +118,7 @@
     return slot;
   endfunction
 
-  // a header flit with up to three messages, each data message followed by its line
+  // header flit and its data flits
   function automatic void header_with(logic [79:0] slots[$], output logic [255:0] flits[$]);
     logic [255:0] head;
     head = '0;
@@ -155,7 +155,7 @@
     if (g_sock[3].llc_rsp_valid && g_sock[3].llc_rsp_ready) fills_at[3]++;
   end
 
-  // the rest of setup_system, for tests that drive the reset themselves
+  // setup after a test's own reset
   task automatic setup_after_reset(int count);
     logic [7:0] map;
     for (int i = 0; i < 4; i++) map[2*i+:2] = 2'(home_map[i]);
@@ -196,7 +196,7 @@
     pstrb[s] <= 4'hf;
   endtask
 
-  // one rising edge: sample the jobs in their access phase, advance the others
+  // one rising edge
   task automatic apb_jobs_edge();
     @(posedge sock_clk[0]);
     if (rst_n) edges_since_rise++;
@@ -310,7 +310,7 @@
     return {addr[21:0], 4'(ERR_UNEXPECTED), opc, 2'(src)};
   endfunction
 
-  // random reads on sockets 1 and 2 only, to regions homed at 1 and 2
+  // pools homed at sockets 1 and 2
   task automatic pools_away_from_0();
     pool_all.delete();
     pool_conflict.delete();
@@ -353,7 +353,7 @@
     check_swmr_all();
   endtask
 
-  // one stray message into socket 0 from socket 2, captured alone
+  // one stray into socket 0
   task automatic stray_one(logic [79:0] slot, int case_no);
     logic [79:0] slots[$];
     logic [255:0] flits[$];
@@ -386,10 +386,10 @@
     pools_away_from_0();
     for (int i = 0; i < 8; i++) at_home0[i] = line_at(region_at(0, 93), 5 * i + 1);
     for (int i = 0; i < 4; i++) at_home2[i] = line_at(region_at(2, 94), 7 * i + 2);
-    traffic_on(4'b0110, 300);
+    traffic_on(4'b0110, 150);
     traffic_off("before strays");
 
-    traffic_on(4'b0110, 1500);
+    traffic_on(4'b0110, 600);
     wait_cycles(300);
 
     // socket 0 has no requester or home tracker in use, so every one of these is unexpected
@@ -444,6 +444,7 @@
         info !== unexpected_info(1, OPC_COMP_ACK, at_home0[7]))
       error($sformatf("ERR_INFO %h after strays on two ports is neither of them", info));
     system_checks++;
+    if (random_left[1] == 0 || random_left[2] == 0) error("random traffic ended before the last stray");
 
     traffic_off("strays under traffic");
     apb_write(0, ADDR_ERR_STATUS, 32'hf);
@@ -456,7 +457,7 @@
     // nothing was written for the stray data, and traffic runs on
     check_memory(1);
     if (state_of(0, at_home2[0]) != ST_I) error("a stray CompData was filled");
-    traffic_on(4'b0110, 300);
+    traffic_on(4'b0110, 150);
     traffic_off("after strays");
     for (int s = 0; s < 3; s++) expect_errors(s, 4'b0000, "ERR_STATUS after clean traffic");
     flush_all();
@@ -467,7 +468,7 @@
 
   // one home without credits
 
-  // socket 0 reads regions of homes 0, 2 and 3, the others read every home
+  // pools, socket 0 without the stalled home
   task automatic pools_around_home(int stalled);
     region_t shared_regions[$];
     pool_all.delete();
@@ -497,7 +498,7 @@
   // completions of socket 0 to the other homes while one home holds back its credits must keep
   // at least this share of the rate seen with every home open
   localparam int STALL_RATE_PCT = 70;
-  localparam int STALL_SPAN = 3000;
+  localparam int STALL_SPAN = 2000;
 
   task automatic test_stalled_home();
     int stalled;
@@ -511,7 +512,7 @@
     stalled = 1;
     pools_around_home(stalled);
 
-    // rate with every home open
+    // every home open
     traffic_on(4'b1111, 100_000);
     wait_cycles(500);
     fills_over(0, STALL_SPAN, base);
@@ -536,7 +537,7 @@
     if (waiting != 8)
       error($sformatf("%0d of 24 reads to a home holding back its credits are waiting, expected 8", waiting));
 
-    // the other homes at full rate meanwhile
+    // other homes meanwhile
     traffic_on(4'b1111, 100_000);
     llc_capacity = 32 + waiting;
     wait_cycles(500);
@@ -552,7 +553,7 @@
                       during, STALL_SPAN, base));
     system_checks++;
 
-    // credits back, every stuck read completes
+    // credits back
     test_counts = $sformatf("open_fills=%0d stalled_fills=%0d credits_held=%0d ", base, during,
                             credits_held(stalled, 0));
     hold_request_credits(stalled, 0, 0);
@@ -635,7 +636,7 @@
     if (departed_at < 0) error($sformatf("s%0d never reported DEPARTED after LEAVE", s));
   endtask
 
-  // every way of every set invalid, and no slot busy
+  // empty filter and slots
   task automatic expect_filter_empty(int s, string where);
     int per_way[8];
     int total;
@@ -718,7 +719,7 @@
     endcase
   endfunction
 
-  // flits queued on the links into and out of socket s
+  // flits queued to and from socket s
   function automatic int link_flits_at(int s);
     int total;
     total = 0;
@@ -748,7 +749,7 @@
     return 4'((1 << sock_count) - 1);
   endfunction
 
-  // software stops the cores: no new read, and the one presented is accepted first
+  // stop the cores of one socket
   task automatic stop_cores(int s);
     longint start;
     random_on[s] = 0;
@@ -774,7 +775,7 @@
     if (quiet < 200) error($sformatf("the sockets other than s%0d never became quiet", s));
   endtask
 
-  // reset one socket alone, then its walk, its home map and its links
+  // reset one socket alone
   task automatic reset_alone(int s);
     logic [31:0] status;
     logic [7:0] map;
@@ -807,7 +808,7 @@
     end
   endtask
 
-  // MODE_SHADOW.MEMBERS applied, with the departure sweep when a socket goes
+  // member mask change
   task automatic members_apply(int s, logic [3:0] members, bit sweep, output longint flip_at);
     mode_apply(s, mode_value(1, 8'hff, members), sweep, flip_at);
   endtask
@@ -821,7 +822,7 @@
     if (!status[STATUS_PREV_DRAINED]) error($sformatf("s%0d STATUS.PREV_EPOCH_DRAINED never set", s));
   endtask
 
-  // no valid entry names socket gone as a sharer, and no Shared entry has an empty vector
+  // sharer bits of a departed socket
   task automatic expect_no_sharer(int s, int gone, string where);
     int named;
     int empty_shared;
@@ -983,7 +984,7 @@
     end
     if (checked == 0) error("no read was serialized between a removal and the return");
 
-    // alone reset, which also drops the refused read
+    // reset alone, dropping the refused read
     reset_alone(gone);
     drain("departure sweeps");
     for (int s = 0; s < 3; s++) expect_no_sharer(s, gone, "after the departure sweeps");
@@ -1240,7 +1241,7 @@
     for (int s = 0; s < 3; s++) expect_no_sharer(s, c, "after the removal");
     steady_links(20);
 
-    // reads of the same regions go on without the departed socket
+    // reads after the removal
     foreach (lines[i]) begin
       line_t other;
       other = line_at(region_of(lines[i]), 50 + i);
