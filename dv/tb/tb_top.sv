@@ -56,6 +56,7 @@ module tb_top;
   wire sock_busy[SOCKS];
   logic sock_clk[SOCKS];
   logic sock_rst_n[SOCKS];
+  bit lone_reset[SOCKS] = '{default: 0};
 
   // latency probe on socket 0
   longint probe_accept_cycle = -1;
@@ -104,7 +105,7 @@ module tb_top;
     wire [2:0] lnk_rx_ready;
 
     assign sock_clk[s] = (s < sock_count) ? clk : 1'b0;
-    assign sock_rst_n[s] = (s < sock_count) ? rst_n : 1'b0;
+    assign sock_rst_n[s] = (s < sock_count) ? rst_n && !lone_reset[s] : 1'b0;
 
     for (genvar k = 0; k < 3; k++) begin : g_port
       assign link_tx_valid[s][k] = lnk_tx_valid[k];
@@ -1512,6 +1513,7 @@ module tb_top;
   `include "tb_tests_modes.svh"
   `include "tb_tests_counters.svh"
   `include "tb_tests_perf.svh"
+  `include "tb_tests_system.svh"
 
   // end of test
   int latency = -1;
@@ -1618,6 +1620,17 @@ module tb_top;
       "filter_toggle": test_filter_toggle();
       "counters": test_counters();
       "pin_progress": test_pin_progress();
+      "apb_reset": test_apb_reset();
+      "unexpected": test_unexpected();
+      "stalled_home": test_stalled_home();
+      "departed_llc": test_departed_llc();
+      "leave_join": test_leave_join();
+      "mc4_leave_read": test_mc4_leave_read();
+      "mask_pinned": test_mask_pinned();
+      "leave_rsp_on_link": test_leave_rsp_on_link();
+      "link_errors_ports": test_link_errors_ports();
+      "epoch_line": test_epoch_line();
+      "snoop_then_read": test_snoop_then_read();
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
