@@ -30,7 +30,9 @@ module tb_top;
   string test_name = "random_2s";
   int unsigned seed_value = 1;
   longint max_cycles = 3_000_000;
-  int sock_count = 2;
+  // every socket starts in use so that each reset sees the falling edge at time 1,
+  // which a two-state start value of 0 would otherwise hide
+  int sock_count = SOCKS;
 
   // apb masters, one per socket
   logic psel[SOCKS];
