@@ -55,12 +55,70 @@ cycles.
 Build and run
 ~~~~~~~~~~~~~
 
-The testbench is compiled together with the design file lists::
+``make test`` runs the test list on the team simulator. ``make test SIM=verilator`` runs it
+under Verilator through ``dv/sim_verilator.sh``, which builds each bench once into
+``$(BUILD)/verilator/<bench>`` and rebuilds it when a source file or the build command changes.
+The build command of the top-level bench is::
 
-   verilator --binary --timing --assert -O2 -x-assign unique -x-initial unique \
+   verilator --binary --timing --assert -O2 -fno-inline-funcs -Wno-IMPURE \
+       --output-groups 0 --output-split-cfuncs 5000 -j 3 \
+       -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+       --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
        -Irtl/include -f rtl/macros.f -f rtl/aeg.f -f rtl/sva.f -f dv/tb/tb.f \
-       --top-module tb_top -Mdir build/vtop/obj -o tb
-   build/vtop/obj/tb +test=random_2s +seed=1 +verilator+rand+reset+2
+       --top-module tb_top -Mdir build/verilator/top/obj -o build/verilator/top/sim
+   build/verilator/top/sim +test=random_2s +seed=1 +verilator+seed+1 +verilator+rand+reset+2
+
+``VERILATOR_JOBS`` sets the compile jobs (3 by default) and does not cause a rebuild. The
+options that differ from a plain build keep the C++ compile short.
+
+* ``-fno-inline-funcs`` keeps every task and function a C++ function of its own. With inlining,
+  every test task folds into the one initial block of ``tb_top``, which became a single
+  coroutine of about 307,000 lines in a 25 MB file that the compiler did not finish within 25
+  minutes. Without inlining the largest function has about 26,000 lines. The tasks of
+  ``tb_top`` write its own variables, which Verilator reports as IMPURE for a task that is not
+  inlined, so that warning is switched off and the results are compared with the team simulator
+  test by test.
+* ``--output-groups 0`` compiles each of the 117 C++ files on its own instead of joining them
+  into one file per job, so the jobs stay busy.
+* ``--output-split-cfuncs 5000`` splits the largest scheduling functions.
+* The C++ compiler runs at ``-O1`` for the model and ``-O0`` for its construction and settle
+  code. A 1.5 MB file took 11 s at ``-O0``, 18 s at ``-O1`` and 28 s at ``-Os``, the default.
+
+The four bridges are compiled as four copies of their code, because Verilator gives every
+instance its own scheduling functions, and the build holds 77 MB of C++ in all.
+
+The top-level list was run with ``make test SIM=verilator FILTER=top/`` and with the team
+simulator (``make test FILTER=top/``), two tests at a time, on a shared 8-core machine whose
+load average stayed between 30 and 95. The build with three compile jobs took 896 s, of which
+823 s were the C++ compile. The 41 tests that did not wait for the build ran for 334 s in all,
+the longest (``random_4s`` seed 1) for 33 s, against 3,030 s for the whole list under the team
+simulator. ``run_tests.sh`` counts the build in the time limit of the first tests
+(``TEST_TIMEOUT``, 600 s), so ``rd_shared_local`` and ``rd_shared_remote`` timed out while they
+waited for it and passed when run again.
+
+.. list-table:: Top-level tests under both simulators
+   :header-rows: 1
+
+   * - Result
+     - Team simulator
+     - Verilator
+   * - Passed
+     - 44
+     - 43
+   * - Expected failure (``regs``)
+     - 1
+     - 1
+   * - Failed
+     - 0
+     - 1 (``backinv_meets_snoop`` seed 1)
+
+Every other test has the same verdict under both. The counts in the PASS lines differ between
+the two, because the order in which processes of one time step run differs. Under Verilator
+``backinv_meets_snoop`` seed 1 stops in its third round with "no back-invalidation slot taken":
+the read that should push a region with dirty lines into a slot did not within 2,000 cycles.
+The failure repeats with other ``+verilator+seed`` values and with ``+verilator+rand+reset+0``,
+so it does not come from the random start state, and its cause has not been found. The unit
+benches were not run under Verilator.
 
 .. list-table:: Plusargs
    :header-rows: 1
