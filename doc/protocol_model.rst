@@ -3,12 +3,18 @@ Protocol models
 
 The region protocol and the filter pipeline are model-checked with rumur. Two Murphi models are
 kept in ``dv/model``. ``aeg_msg.m`` holds the protocol as messages between sockets, and
-``aeg_pipe.m`` holds one filter bank cycle by cycle. ``make model`` runs both through
-``dv/model/run.sh`` together with every counterexample switch. Each run is translated with one
-thread, compiled with ``cc -O2 -mcx16``, checked with the stuttering deadlock check and stopped
-after 300 s. Up to four runs go at a time. The script fails on any error in a checked model, on a
-switch run that does not end with its named error, on any result it cannot parse and on any run
-that reaches the time limit. The target is not part of CI.
+``aeg_pipe.m`` holds one filter bank cycle by cycle. A full search of either model with all of
+its traffic does not finish within the 300 s limit, so each model is run in configurations that
+each offer part of the traffic, and every configuration is searched in full.
+
+``make model`` runs every configuration and every counterexample switch through
+``dv/model/run.sh``, one run after the other. It installs the Debian package ``rumur`` when the
+command is missing. Each run sets the model's constants in a copy, is translated for three
+threads (``MODEL_THREADS``), compiled with ``cc -O2 -mcx16``, checked with the stuttering deadlock
+check and stopped after 300 s (``MODEL_TIME_LIMIT``). The script prints the states and seconds of
+every run and fails on any error in a configuration, on a switch run that does not end with its
+named error, on a run that reaches the time limit and on any result it cannot parse. Names given
+after the build folder select single runs. The target is not part of CI.
 
 Message model
 -------------
@@ -45,33 +51,67 @@ Messages travel on one in-order queue per source, destination and class (REQ, SN
 A filter op is one atomic step. Every receive rule checks that the state expects the message,
 and any other message is an error.
 
-The traffic that the sockets offer is limited as follows, to keep the run short.
+Line 0 of region 0 is called Y and line 1 of region 0 is called Z below. Only Y is ever
+stored. The constant ``CONFIG`` selects the traffic and ``READS`` bounds the read trackers busy
+in the whole system at a time.
 
-.. list-table::
+.. list-table:: Message model configurations
    :header-rows: 1
 
-   * - line
-     - reads
-     - stores
-   * - region 0, line 0
-     - RdShared and RdOwn from sockets 0 and 1
-     - sockets 0 and 1
-   * - region 0, line 1
-     - RdShared from every socket
-     - none
-   * - region 1, lines 0 and 1
-     - RdShared from socket 0
-     - none
+   * - run
+     - reads in flight
+     - traffic
+     - flows
+   * - ``msg_one``
+     - 1
+     - Y read, owned and stored by sockets 1 and 2, Z read by sockets 0 and 2
+     - writebacks
+   * - ``msg_race``
+     - 2
+     - Y owned and stored by sockets 1 and 2, Z read by socket 0
+     - writebacks, replay
+   * - ``msg_backinv``
+     - 1
+     - Y read, owned and stored by sockets 1 and 2, line 0 of region 1 read by socket 1
+     - writebacks, back-invalidation
+   * - ``msg_leave``
+     - 1
+     - Y read, owned and stored by socket 1, Z and line 0 of region 1 read by socket 2
+     - writebacks, back-invalidation, leave, lone reset and join of socket 2
+   * - ``msg_epoch``
+     - 1
+     - Y read, owned and stored by sockets 1 and 2
+     - writebacks, filter enable switched by socket 1
+
+The liveness properties (drain and rejoin) are switched off by the constant ``PROGRESS`` in
+every configuration. Rumur proves them in a pass after the search, and in ``msg_one`` with the
+filter switch still included that pass had proved fewer than 1% of about 906,000 states after
+100 s on one thread, following a search of about 930,000 states. Deadlock is still checked in
+every run by the stuttering check. Only the ``PEER_ANSWERS_INIT`` run keeps them on, because
+its fault shows only as a socket that can never join again.
 
 Pipeline model
 --------------
 
 The pipeline model is one bank with one set of two ways and three regions of one line, so every
-read miss needs a victim. It has two read trackers, one back-invalidation slot, a write buffer of
-four rows and one remote socket that snoops. The ``clock`` rule is one clock. It offers P0 a read
+read miss needs a victim. It has up to two read trackers, one back-invalidation slot, a write
+buffer of four rows and one remote socket that snoops. The ``clock`` rule is one clock. It offers P0 a read
 of a ready tracker, an EvictClean of a line in the LLC, a snoop, or nothing. Fills, retirements
 and the release of the slot are rules of their own that fire between clocks, and each is compared
 with the ops in P0 to P3 as it fires.
+
+.. list-table:: Pipeline model configurations
+   :header-rows: 1
+
+   * - run
+     - read trackers
+     - snoops
+   * - ``pipe_reads``
+     - 2
+     - none
+   * - ``pipe_snoop``
+     - 1
+     - from the remote socket, one in P0 to P3 at a time
 
 .. list-table::
    :header-rows: 1
@@ -111,7 +151,9 @@ Properties
    * - snoop set
      - message
      - when the home serves a read, every other socket that holds a line of the region (in its LLC
-       or as ungiven writeback data) is in the snoop set, or the requester's tracker is marked
+       or as ungiven writeback data) is in the snoop set, or the requester's tracker is marked.
+       A line with a SnpInv outstanding at its socket is not counted, in the LLC or in a writeback
+       tracker, as for inclusion
    * - snoop set
      - pipeline
      - a lookup includes every socket whose snoop has passed P3, and a snoop's P3 leaves no
@@ -131,6 +173,9 @@ Properties
    * - drain
      - message
      - from every state, a state with every tracker and slot free can be reached
+   * - rejoin
+     - message
+     - in ``msg_leave``, from every state, a state where socket 2 is a member can be reached
    * - deadlock
      - both
      - rumur stuttering check. Quiescent states are not flagged, because the LLCs can always
@@ -168,7 +213,7 @@ the value shown, and ``run.sh`` flips one switch at a time.
    * - ``PEER_ANSWERS_INIT``
      - true
      - a port that is up takes the initialization flit of a reset peer and sends none back
-     - drain
+     - rejoin
    * - ``WB_REGION_PRESENT``
      - true
      - the region-present bit ignores writeback trackers
@@ -223,19 +268,30 @@ The models needed the following rules, which the specification must state.
 #. A slot release wakes every parked read, and a retirement wakes the parked reads of its set.
 #. A victim tie between ways of equal presence count is broken by the lowest way in the model.
    The rotating tie-break of the RTL is one of the allowed choices.
+#. A snoop response reports region-present 0 when the socket's only line of the region is one
+   whose SnpInv has cleared its presence bit and is still waiting for the LLC, or that the LLC
+   has since written back while that SnpInv waits. The requester may then merge the socket out
+   of its sharers while the socket still holds the line. This is safe only because the line
+   stays blocked at its home until the SnpInv is answered, and that answer takes the line and
+   any writeback data of it, so no later read of that line is served while the copy exists.
+   The message model found both states in ``msg_race`` and its invariant exempts them.
 
 What the models leave out
 -------------------------
 
 The message model was cut to shorten its run. Every cut is listed here.
 
-* Only the traffic in the table under Message model is offered. Socket 2 never stores or sends
-  RdOwn, socket 1 never reads region 1, region 1 is never written and only line 0 of region 0
-  is written.
+* Each configuration offers only the traffic of its row in the configuration table, so no run
+  holds every flow at once. Racing reads are checked without back-invalidation, leave or the
+  filter switch, and those flows are checked with one read in flight in the whole system.
+  Region 1 is never written, Z is never written or owned, and socket 0 never touches Y, so
+  socket 0 takes part as a home and as a reader of Z only.
+* The drain and rejoin properties are checked only in the ``PEER_ANSWERS_INIT`` run (see the
+  configurations above).
 * One read tracker and one writeback tracker per socket, and at most two read trackers busy in
   the whole system at a time.
 * The filter of each socket is one set of one way, so the two regions always compete for it.
-* Only socket 1 switches the filter enable. The epoch bit is not held. A switch is allowed only
+* Only socket 1 switches the filter enable, and only in ``msg_epoch``. The epoch bit is not held. A switch is allowed only
   while the socket's read tracker has not looked up, which is the drained condition for one
   tracker.
 * The home sends its completion in the step that takes the last snoop response, and memory
@@ -252,63 +308,95 @@ The pipeline model leaves out probe merges, SnpInv presence clearing, sweeps, th
 carried from P0, and the 256-cycle timeout (so that a lost wake-up shows as an error). It has one
 set, so the second set and the ops that pass between sets are not exercised, and only the newest
 row of the write buffer is kept, which is the only one a read of that set can see. At most one
-snoop and one EvictClean are in P0 to P3 at a time.
+snoop and one EvictClean are in P0 to P3 at a time. Snoops are offered only with a single read
+tracker (``pipe_snoop``), and two trackers only without snoops (``pipe_reads``), so a snoop is
+never checked against two reads in flight.
 
 Results
 -------
 
-The table gives the results as measured by ``make model``, one core per run, on a shared 8-core
-machine whose load stayed above 25 runnable jobs. The pipeline runs were made with the last
-version of ``aeg_pipe.m``, except ``SEARCH_IN_P1``, which ran before sharer bits were dropped from
-Unknown entries. That change only removes state that no rule reads.
+The table gives the runs of ``dv/model/run.sh`` with one thread each (``MODEL_THREADS=1``), up
+to three at a time, on a shared 8-core machine whose load average stayed above 25. The checked
+``msg_race`` ran with two threads. ``make model`` runs the same list one after the other with
+three threads each, and was not run end to end with the final files. ``msg_race`` and the
+``HOME_WRITES_DIRTY`` and ``WB_REGION_PRESENT`` runs were made after the exemption of rule 16
+was widened to writeback data. Some of the other runs were made before that change, which only
+removes states from the snoop-set check, so a pass stays a pass, and none of their errors is a
+snoop-set error.
 
-.. list-table::
+.. list-table:: Model runs
    :header-rows: 1
 
    * - run
      - states
      - time
      - verdict
-   * - ``aeg_msg.m``
-     - more than 2,680,000 (not finished)
-     - 300 s limit
-     - no error in the explored part, not a proof
-   * - ``aeg_pipe.m``
-     - more than 5,350,000 (not finished)
-     - 290 s limit
-     - no error in the explored part, not a proof
-   * - ``FLUSH_AFTER_READS`` false
-     - 76,817
-     - 9 s
-     - MC-4 found
-   * - ``SEARCH_IN_P1`` true
-     - 2,306,027
-     - 136 s
-     - MC-6 found (pinned entry kept)
-   * - ``LLC_LINE_ORDER``, ``GIVEN_MARK`` false
-     - more than 2,680,000 each
-     - 300 s limit
-     - not found
-   * - ``HOME_WRITES_DIRTY``, ``PEER_ANSWERS_INIT`` false
-     - more than 1,800,000 each
-     - 300 s limit
-     - not found
-   * - ``WB_REGION_PRESENT`` false
-     - more than 1,340,000
-     - 280 s limit
-     - not found
-   * - ``MARK_IN_P1``, ``NO_WAKE_IN_FLIGHT`` true
-     - more than 3,590,000 each
-     - 280 s limit
-     - not found
+   * - ``msg_one``
+     - 463,297
+     - 57 s
+     - no error
+   * - ``msg_race``
+     - 3,487,917
+     - 182 s (two threads)
+     - no error
+   * - ``msg_backinv``
+     - 226,756
+     - 27 s
+     - no error
+   * - ``msg_leave``
+     - 1,717,344
+     - 235 s
+     - no error
+   * - ``msg_epoch``
+     - 14,474
+     - 2 s
+     - no error
+   * - ``pipe_reads``
+     - 116,317
+     - 2 s
+     - no error
+   * - ``pipe_snoop``
+     - 1,254,937
+     - 30 s
+     - no error
+   * - ``LLC_LINE_ORDER`` false (``msg_backinv``)
+     - 36,838
+     - 6 s
+     - MC-1 found, stale fill
+   * - ``GIVEN_MARK`` false (``msg_one``)
+     - 46,657
+     - 3 s
+     - MC-2 found, stale fill
+   * - ``HOME_WRITES_DIRTY`` false (``msg_race``)
+     - 1,816,956
+     - 196 s
+     - MC-3 found, stale fill
+   * - ``FLUSH_AFTER_READS`` false (``msg_leave``)
+     - 1,794
+     - 0 s
+     - MC-4 found, departed socket holds a line
+   * - ``PEER_ANSWERS_INIT`` false (``msg_leave``, drain and rejoin on)
+     - 192,700
+     - 52 s
+     - MC-5 found, socket 2 can never join again
+   * - ``WB_REGION_PRESENT`` false (``msg_one``)
+     - 9,235
+     - 0 s
+     - MC-9 found, snoop set misses a holder
+   * - ``SEARCH_IN_P1`` true (``pipe_reads``)
+     - 26,101
+     - 0 s
+     - MC-6 found, pinned entry kept
+   * - ``NO_WAKE_IN_FLIGHT`` true (``pipe_reads``)
+     - 42,685
+     - 1 s
+     - MC-8 found, parked read with no wake-up
 
-Neither checked model explores its whole state space inside the time limit, so ``make model``
-fails. Both models still hold too much concurrency for a full search on one loaded core. In the
-message model two reads, three writeback trackers and three slots progress independently, and in
-the pipeline model a read, an eviction and a snoop can enter P0 in any clock while fills,
-retirements and the slot release fire between any two clocks. The next cuts are a message model
-with one read in flight beside the back-invalidation and leave flows, kept apart from one of two
-racing reads without them, and a pipeline model with a single tracker besides the one that pins.
+The first ``msg_race`` runs stopped with "snoop set misses a holder of the region" at 226,112
+and then 352,173 states. In both, a socket held Y while the SnpInv of another socket's RdOwn
+waited at its LLC, in the first in the LLC and in the second in a writeback tracker after a
+WbDirty, and its response to a snoop of Z reported region-present 0. Rule 16 gives why this is
+safe and the invariant now exempts such a line.
 
 Counterexamples
 ---------------
@@ -316,14 +404,14 @@ Counterexamples
 Each scenario names sockets A, B and C, lines Y and Z of one region R, and the filter states of
 the sockets involved. The testbench must hold every step until the one before has completed.
 
-MC-4 and MC-6 were found by the models. The others are the scenarios that the switches are built
-to expose. Their runs did not reach an error inside the time limit, so they are unconfirmed and
-are given from the design review and the protocol rules above. MC-7 cannot be found by the
-pipeline model as it stands, because without probe merges no entry leaves Unknown, so every
-lookup snoops the remote socket. A merge op must be added to the model before MC-7 can be
-confirmed.
+A scenario marked found was reached by its switch run in the configuration named under
+Results, which ended with the error given there. The scenarios are written from the design
+review and the protocol rules, and the model traces reach the same faults with the sockets of
+their configuration. MC-7 cannot be found by the pipeline model as it stands, because without
+probe merges no entry leaves Unknown, so every lookup snoops the remote socket. Probe merges were
+not added to the pipeline model, so MC-7 is still unconfirmed.
 
-MC-1 (``LLC_LINE_ORDER``, unconfirmed). Snoop and BackInv for one line answered out of order.
+MC-1 (``LLC_LINE_ORDER``, found). Snoop and BackInv for one line answered out of order.
 
 #. Socket A holds Y in M, and its filter entry for R is moved to a back-invalidation slot.
 #. The slot sends BackInv for Y to the LLC.
@@ -333,14 +421,14 @@ MC-1 (``LLC_LINE_ORDER``, unconfirmed). Snoop and BackInv for one line answered 
 #. The testbench returns the snoop response first. The bridge must still answer the home with
    Y's dirty data. B's fill must carry the last value of Y.
 
-MC-2 (``GIVEN_MARK``, unconfirmed). Writeback data given twice.
+MC-2 (``GIVEN_MARK``, found). Writeback data given twice.
 
 #. A holds Y in M with value v1, evicts it (WbDirty), and the home holds the WbGo back.
 #. B sends RdOwn Y. The snoop takes v1 from A's writeback tracker. B stores v2 and keeps Y.
 #. C sends RdShared Y. The snoop to A must find no data, and B supplies v2.
 #. The home sends WbGo to A. A's WbData must be cancelled, and memory must not return to v1.
 
-MC-3 (``HOME_WRITES_DIRTY``, unconfirmed). Replay drops the only dirty copy.
+MC-3 (``HOME_WRITES_DIRTY``, found). Replay drops the only dirty copy.
 
 #. A's entry for R is Shared with B, and A sends RdOwn Y snooping B. B holds Y in M.
 #. C sends RdShared Z in R. Its snoop reaches A while A's RdOwn is outstanding and marks it.
@@ -355,7 +443,7 @@ MC-4 (``FLUSH_AFTER_READS``, found). Leave flush ahead of a read.
 #. The probe merge runs and every tracker of C retires. C reports Departed while its LLC
    holds Y. The testbench must see C's Departed only after its LLC is empty.
 
-MC-5 (``PEER_ANSWERS_INIT``, unconfirmed). Lone reset without credits.
+MC-5 (``PEER_ANSWERS_INIT``, found). Lone reset without credits.
 
 #. C leaves and reports Departed. A and B remove C and finish their departure sweeps.
 #. C is reset alone. Its ports send initialization flits to A and B.
@@ -381,14 +469,14 @@ MC-7 (``MARK_IN_P1``, unconfirmed, not reachable in the model). Mark ahead of th
 #. The home serves C, then A. Both must not end in E. The correct pipeline marks A in the
    snoop's P3 and replays it.
 
-MC-8 (``NO_WAKE_IN_FLIGHT``, unconfirmed). Lost wake-up.
+MC-8 (``NO_WAKE_IN_FLIGHT``, found). Lost wake-up.
 
 #. The set's other way holds a region with a present line while the slot is busy.
 #. A read miss to the set is in P3 when the slot frees. P3 sees the busy slot in its P2 search.
 #. Without the in-flight compare the read parks and no later event in the set wakes it. The
    testbench must see the read re-enter without waiting for the 256-cycle timeout.
 
-MC-9 (``WB_REGION_PRESENT``, unconfirmed). Region-present bit blind to writeback data.
+MC-9 (``WB_REGION_PRESENT``, found). Region-present bit blind to writeback data.
 
 #. A holds Y of R in M and evicts it. Its writeback tracker waits for WbGo, and A's LLC holds
    no other line of R.
@@ -408,10 +496,10 @@ Design review coverage
      - coverage
    * - DR-01
      - message
-     - ``HOME_WRITES_DIRTY``, MC-3 (unconfirmed)
+     - ``HOME_WRITES_DIRTY``, MC-3 (found)
    * - DR-02
      - message
-     - ``GIVEN_MARK``, MC-2 (unconfirmed)
+     - ``GIVEN_MARK``, MC-2 (found)
    * - DR-03
      - pipeline
      - same-set stall, P2 searches, ``SEARCH_IN_P1``, MC-6 (found)
@@ -420,10 +508,10 @@ Design review coverage
      - ``MARK_IN_P1``, MC-7 (unconfirmed, needs probe merges in the model)
    * - DR-05
      - pipeline
-     - ``NO_WAKE_IN_FLIGHT``, MC-8 (unconfirmed), with the timeout left out
+     - ``NO_WAKE_IN_FLIGHT``, MC-8 (found), with the timeout left out
    * - DR-08
      - message
      - ``FLUSH_AFTER_READS``, MC-4 (found), and the Departed rule for outstanding LLC snoops
    * - DR-09
      - message
-     - ``PEER_ANSWERS_INIT``, MC-5 (unconfirmed), credits as one bit per port and home
+     - ``PEER_ANSWERS_INIT``, MC-5 (found), credits as one bit per port and home

@@ -4,10 +4,15 @@ const
   LINES: 2;
   VALUES: 2;
   DEPTH: 2;
-  READS: 2;
+  READS: 1;
   LLC_DEPTH: 4;
   LEAVER: 2;
   TOGGLER: 1;
+
+  -- configuration, set per run by run.sh: 1 one read, 2 racing reads,
+  -- 3 back-invalidation, 4 leave and join, 5 epoch switch
+  CONFIG: 1;
+  PROGRESS: true;
 
   -- counterexample switches, every one true for the checked protocol
   LLC_LINE_ORDER: true;
@@ -231,27 +236,42 @@ begin
   sock[s].llc_q_count := n + 1;
 end;
 
--- reads offered by each socket
+-- reads offered by each socket, line 0 of region 0 (Y) may also be stored
 function allowed(s: socket; r: region; l: line; op: opcode): boolean;
 begin
-  if r = 0 & l = 0 then
-    return s != LEAVER;
-  elsif r = 0 then
-    return op = RdShared;
+  switch CONFIG
+  case 1:
+    if r = 0 & l = 0 then return s != 0; end;
+    if r = 0 then return s != 1 & op = RdShared; end;
+    return false;
+  case 2:
+    if r = 0 & l = 0 then return s != 0 & op = RdOwn; end;
+    if r = 0 then return s = 0 & op = RdShared; end;
+    return false;
+  case 3:
+    if r = 0 & l = 0 then return s != 0; end;
+    if r = 1 then return s = 1 & l = 0 & op = RdShared; end;
+    return false;
+  case 4:
+    if r = 0 & l = 0 then return s = 1; end;
+    return s = LEAVER & op = RdShared & (r = 0 | l = 0);
   else
-    return s = 0 & op = RdShared;
+    return r = 0 & l = 0 & s != 0;
   end;
 end;
 
--- ownership of a line for the snoop-set check
+-- ownership of a line for the snoop-set check, not counting a line that a SnpInv
+-- has already taken out of the filter and that the home has not yet seen answered
 function holds_region(s: socket; r: region): boolean;
 begin
   for l: line do
-    if sock[s].llc[r][l].st != I then
-      return true;
-    end;
-    if sock[s].wb.st = WWait & sock[s].wb.r = r & sock[s].wb.l = l & !sock[s].wb.given then
-      return true;
+    if !(sock[s].snp[r][l].busy & sock[s].snp[r][l].inv) then
+      if sock[s].llc[r][l].st != I then
+        return true;
+      end;
+      if sock[s].wb.st = WWait & sock[s].wb.r = r & sock[s].wb.l = l & !sock[s].wb.given then
+        return true;
+      end;
     end;
   end;
   return false;
@@ -617,7 +637,7 @@ end;
 
 ruleset s: socket; r: region; l: line do
   rule "llc store"
-    s != LEAVER & r = 0 & l = 0
+    r = 0 & l = 0 & allowed(s, r, l, RdOwn)
     & (sock[s].llc[r][l].st = E | sock[s].llc[r][l].st = M)
   ==>
   begin
@@ -1033,7 +1053,7 @@ end;
 ruleset s: socket do
   -- the previous epoch has drained when the read tracker has not looked up
   rule "filter enable toggle"
-    s = TOGGLER
+    CONFIG = 5 & s = TOGGLER
     & (sock[s].rd.st = RFree | sock[s].rd.st = RLook | sock[s].rd.st = RPark)
   ==>
   begin
@@ -1044,7 +1064,7 @@ end;
 -- leave, departure and join of one socket
 
 rule "leave apply"
-  sock[LEAVER].leave = Member
+  CONFIG = 4 & sock[LEAVER].leave = Member
   & forall s: socket do sock[s].members[LEAVER] end
 ==>
 begin
@@ -1182,7 +1202,10 @@ invariant "departed socket holds nothing"
   sock[LEAVER].leave = Departed
   -> forall r: region do forall l: line do sock[LEAVER].llc[r][l].st = I end end;
 
+liveness "leaver can join again"
+  !PROGRESS | CONFIG != 4 | sock[LEAVER].leave = Member;
+
 liveness "drain"
-  forall s: socket do
+  !PROGRESS | forall s: socket do
     sock[s].rd.st = RFree & sock[s].wb.st = WFree & !sock[s].slot.busy
   end;

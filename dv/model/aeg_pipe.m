@@ -6,6 +6,9 @@ const
   TRACKERS: 2;
   BUFFER: 4;
 
+  -- configuration, set per run by run.sh
+  SNOOPING: true;
+
   -- counterexample switches, every one false for the checked pipeline
   SEARCH_IN_P1: false;
   MARK_IN_P1: false;
@@ -438,7 +441,7 @@ begin
     r := src - TRACKERS;
     return llc[r] & !kind_in_flight(OEvict) & forall u: tracker do trk[u].st = TFree | trk[u].r != r end;
   end;
-  return !kind_in_flight(OSnoop);
+  return SNOOPING & !kind_in_flight(OSnoop);
 end;
 
 -- one clock, src picks the op offered to P0 (a read, an eviction, a snoop or none)

@@ -1,14 +1,44 @@
 #!/bin/sh
-# usage: run.sh [build folder]
+# usage: run.sh [build folder] [run name...]
 set -u
 here=$(cd "$(dirname "$0")" && pwd)
-build=${1:-$here/../../build/model}
+build=${1:-${BUILD:-$here/../../build}/model}
+[ $# -gt 0 ] && shift
 limit=${MODEL_TIME_LIMIT:-300}
-parallel=${MODEL_JOBS:-4}
+threads=${MODEL_THREADS:-3}
 mkdir -p "$build"
 
-command -v rumur >/dev/null 2>&1 || { echo "model: rumur not found (apt package rumur)"; exit 1; }
-command -v cc >/dev/null 2>&1 || { echo "model: cc not found"; exit 1; }
+if ! command -v rumur >/dev/null 2>&1; then
+  echo "model: installing rumur"
+  apt-get install -y rumur > "$build/apt.log" 2>&1 ||
+    { apt-get update > /dev/null 2>&1 && apt-get install -y rumur >> "$build/apt.log" 2>&1; } ||
+    { echo "model: FAIL, rumur could not be installed"; exit 1; }
+fi
+command -v cc >/dev/null 2>&1 || { echo "model: FAIL, cc not found"; exit 1; }
+
+# copy of a model with constants set, given as NAME=value,NAME=value
+variant() {
+  name=$1
+  model=$2
+  settings=$3
+  out="$build/$name.m"
+  cp "$here/$model.m" "$out"
+  [ "$settings" = - ] && { echo "$out"; return 0; }
+  for pair in $(echo "$settings" | tr ',' ' '); do
+    constant=${pair%%=*}
+    value=${pair#*=}
+    grep -q "^  $constant: [a-z0-9]*;" "$out" || { echo "$name: constant $constant missing" >&2; return 1; }
+    sed -i "s/^  $constant: [a-z0-9]*;/  $constant: $value;/" "$out"
+  done
+  echo "$out"
+}
+
+# first error of a log: the line after the trace header, or a liveness or deadlock report
+reason() {
+  awk '/error trace for the error/ { found = 1; next }
+       found && NF { sub(/^[ \t]+/, ""); print; exit }
+       /violated|deadlock/ { sub(/^[ \t]+/, ""); print; exit }' "$1"
+}
 
 # build one model and run it, writing a one-line verdict to name.result
 check() {
@@ -16,7 +46,7 @@ check() {
   source=$2
   expect=$3
   result="$build/$name.result"
-  rumur --threads 1 --pack-state off --deadlock-detection stuttering \
+  rumur --threads "$threads" --pack-state off --deadlock-detection stuttering \
     --output "$build/$name.c" "$source" > "$build/$name.rumur" 2>&1 \
     || { echo "$name: FAIL, rumur could not translate the model" > "$result"; return; }
   cc -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread > "$build/$name.cc" 2>&1 \
@@ -34,71 +64,57 @@ check() {
 
   if [ $rc -eq 124 ]; then
     echo "$name: FAIL, time limit of $limit s reached, $states states" > "$result"
-  elif [ -z "$expect" ]; then
+  elif [ "$expect" = - ]; then
     if [ $rc -eq 0 ] && grep -q 'No error found' "$build/$name.log"; then
       echo "$name: pass, $states states, $seconds s" > "$result"
     else
-      why=$(grep -m 1 -E 'failed|violated|deadlock|error ' "$build/$name.log" | sed 's/^[[:space:]]*//')
+      why=$(reason "$build/$name.log")
       echo "$name: FAIL (exit $rc), $states states, $seconds s: ${why:-unparsed result}" > "$result"
     fi
   else
-    why=$(grep -m 1 -E "$expect" "$build/$name.log" | sed 's/^[[:space:]]*//')
-    if [ $rc -ne 0 ] && [ -n "$why" ]; then
+    why=$(reason "$build/$name.log")
+    if [ $rc -ne 0 ] && [ -n "$why" ] && echo "$why" | grep -q -E "$expect"; then
       echo "$name: counterexample found, $states states, $seconds s: $why" > "$result"
     else
-      echo "$name: FAIL, expected counterexample ($expect) not found (exit $rc), $states states" > "$result"
+      echo "$name: FAIL, expected counterexample ($expect) not found (exit $rc), $states states, $seconds s: ${why:-no error}" > "$result"
     fi
   fi
 }
 
-# copy of a model with one switch flipped
-variant() {
-  model=$1
-  switch=$2
-  value=$3
-  out="$build/${model}_$(echo "$switch" | tr 'A-Z' 'a-z').m"
-  sed "s/^\([[:space:]]*$switch:\) [a-z]*;/\1 $value;/" "$here/$model.m" > "$out"
-  grep -q "^[[:space:]]*$switch: $value;" "$out" || { echo "$model: switch $switch missing" >&2; return 1; }
-  echo "$out"
-}
-
-# runs as name, model, switch, value, expected error
-runs="aeg_msg aeg_msg - - -
-aeg_pipe aeg_pipe - - -
-mc1_llc_order aeg_msg LLC_LINE_ORDER false stale value|holds the last write
-mc2_given aeg_msg GIVEN_MARK false stale value|holds the last write|two dirty snoop responses
-mc3_home_write aeg_msg HOME_WRITES_DIRTY false stale value|holds the last write
-mc4_flush aeg_msg FLUSH_AFTER_READS false departed socket holds nothing
-mc5_init aeg_msg PEER_ANSWERS_INIT false drain
-mc6_search_p1 aeg_pipe SEARCH_IN_P1 true pinned entry kept|inclusion
-mc7_mark_p1 aeg_pipe MARK_IN_P1 true neither snooped nor marked|misses a holder
-mc8_wake aeg_pipe NO_WAKE_IN_FLIGHT true parked read has a wake-up
-mc9_wb_present aeg_msg WB_REGION_PRESENT false snoop set misses"
-[ "${MODEL_COUNTEREXAMPLES:-1}" = 1 ] || runs=$(echo "$runs" | head -n 2)
+# name, model, constants, expected error (- for none)
+runs="msg_one aeg_msg CONFIG=1,READS=1,PROGRESS=false -
+pipe_reads aeg_pipe SNOOPING=false,TRACKERS=2 -
+msg_race aeg_msg CONFIG=2,READS=2,PROGRESS=false -
+mc9_wb_present aeg_msg CONFIG=1,READS=1,PROGRESS=false,WB_REGION_PRESENT=false snoop set misses
+mc2_given aeg_msg CONFIG=1,READS=1,PROGRESS=false,GIVEN_MARK=false stale|last write|two dirty
+msg_backinv aeg_msg CONFIG=3,READS=1,PROGRESS=false -
+mc1_llc_order aeg_msg CONFIG=3,READS=1,PROGRESS=false,LLC_LINE_ORDER=false stale|last write
+msg_leave aeg_msg CONFIG=4,READS=1,PROGRESS=false -
+mc4_flush aeg_msg CONFIG=4,READS=1,PROGRESS=false,FLUSH_AFTER_READS=false departed socket holds nothing
+msg_epoch aeg_msg CONFIG=5,READS=1,PROGRESS=false -
+pipe_snoop aeg_pipe SNOOPING=true,TRACKERS=1 -
+mc6_search_p1 aeg_pipe SNOOPING=false,TRACKERS=2,SEARCH_IN_P1=true pinned entry kept|inclusion
+mc8_wake aeg_pipe SNOOPING=false,TRACKERS=2,NO_WAKE_IN_FLIGHT=true parked read has a wake-up
+mc3_home_write aeg_msg CONFIG=2,READS=2,PROGRESS=false,HOME_WRITES_DIRTY=false stale|last write|granted M
+mc5_init aeg_msg CONFIG=4,READS=1,PEER_ANSWERS_INIT=false join again"
+[ "${MODEL_COUNTEREXAMPLES:-1}" = 1 ] || runs=$(echo "$runs" | grep -v '^mc')
 
 status=0
 names=""
-running=0
-while read -r name model switch value expect; do
+while read -r name model settings expect; do
+  if [ $# -gt 0 ]; then
+    case " $* " in *" $name "*) ;; *) continue ;; esac
+  fi
   rm -f "$build/$name.result"
   names="$names $name"
-  if [ "$switch" = - ]; then
-    source="$here/$model.m"
-    expect=""
-  else
-    source=$(variant "$model" "$switch" "$value") || { status=1; continue; }
-  fi
-  check "$name" "$source" "$expect" &
-  running=$((running + 1))
-  if [ $running -ge "$parallel" ]; then
-    wait
-    running=0
-  fi
+  source=$(variant "$name" "$model" "$settings") || { status=1; continue; }
+  check "$name" "$source" "$expect"
+  cat "$build/$name.result"
 done <<EOF
 $runs
 EOF
-wait
 
+echo "summary:"
 for name in $names; do
   if [ -f "$build/$name.result" ]; then
     cat "$build/$name.result"
@@ -108,5 +124,6 @@ for name in $names; do
     status=1
   fi
 done
+[ -n "$names" ] || { echo "model: FAIL, no run selected"; status=1; }
 
 exit $status
