@@ -1047,7 +1047,6 @@ module tb_top;
   // BackInv of a dirty line held back while a remote snoop and a local read meet it
   task automatic test_backinv_meets_snoop();
     region_t regions[12];
-    bit seen[region_t];
     int met;
     setup_system(3);
     ev_on = 1;
@@ -1070,11 +1069,18 @@ module tb_top;
       line_t dirty[$];
       longint start;
       longint prior;
+      bit busy_before[4];
       prior = cov_snoop_after_dirty_binv;
       start = cycle;
+      for (int i = 0; i < 4; i++) begin
+        region_t region;
+        logic [63:0] pres;
+        slot_read(0, i, busy_before[i], region, pres);
+      end
       push_read(0, line_at(regions[8 + r], 0), 1);
 
-      // the victim shows up in a slot
+      // the victim shows up in a slot that was free; a region can be a victim
+      // again in a later round, after it was read back
       found = 0;
       while (!found && cycle - start < 2000) begin
         @(posedge sock_clk[0]);
@@ -1083,7 +1089,7 @@ module tb_top;
           region_t region;
           logic [63:0] pres;
           slot_read(0, i, valid, region, pres);
-          if (valid && !seen.exists(region)) begin
+          if (valid && !busy_before[i]) begin
             found = 1;
             victim = region;
           end
@@ -1093,7 +1099,6 @@ module tb_top;
         error($sformatf("round %0d: no back-invalidation slot taken", r));
         break;
       end
-      seen[victim] = 1;
       foreach (held[0][a]) if (region_of(a) == victim && held[0][a] == ST_M) dirty.push_back(a);
       if (dirty.size() == 0) begin
         error($sformatf("round %0d: victim region %h holds no dirty line", r, victim));
@@ -1116,6 +1121,10 @@ module tb_top;
       check_inclusion($sformatf("round %0d", r));
       if (cov_snoop_after_dirty_binv != prior) met++;
       store_if_writable(0, line_at(regions[8 + r], 0));
+      // lines read back stay dirty where granted E, so the region can be a
+      // victim with dirty lines again in a later round
+      store_if_writable(0, line_at(victim, 1 + 2 * r));
+      store_if_writable(0, dirty[0]);
     end
     check_memory(1);
     test_counts = $sformatf("met=%0d snoop_behind_binv=%0d ", met, cov_snoop_behind_binv);
