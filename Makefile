@@ -29,7 +29,12 @@ lint:
 	python3 sw/check_regs.py doc/interface.rst sw/aeg_regs.h
 
 # self-checking unit and top-level tests, fixed seeds
+# the benches are built before the runs, so no test's time limit covers a build
 test:
+ifeq ($(SIM),verilator)
+	for bench in $$(awk '$$1 !~ /^#/ && NF { print $$1 }' $(TESTS) | sort -u); do \
+	  $(SIM_SCRIPT) $$bench --build 0 || exit 1; done
+endif
 	dv/run_tests.sh $(SIM_SCRIPT) $(TESTS) $(FILTER)
 
 # one test at a time: make run BENCH=top T=random_2s S=1

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# usage: sim_verilator.sh BENCH TEST SEED [PLUSARGS...]
+# usage: sim_verilator.sh BENCH TEST SEED [PLUSARGS...], or BENCH --build 0 to build only
 set -euo pipefail
 bench=$1 test=$2 seed=$3
 shift 3
@@ -33,5 +33,6 @@ if [ ! -x "$build/sim" ] || [ "$(cat "$build/command" 2>/dev/null)" != "${cmd[*]
   echo "build: $((SECONDS - start)) s" >> "$build/build.log"
 fi
 flock -u 9
+[ "$test" = --build ] && exit 0
 
 exec "$build/sim" +test="$test" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 "$@"
