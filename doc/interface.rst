@@ -500,8 +500,9 @@ of its own. ``LINK_STATUS`` shows which ports are up.
 Errors
 ~~~~~~
 
-Link errors are dropped and captured in ``ERR_STATUS`` and ``ERR_INFO``, and
-raise ``irq`` when enabled.
+Messages in error are dropped and captured in ``ERR_STATUS`` and
+``ERR_INFO``, and raise ``irq`` when enabled. No tracker changes because of
+them.
 
 .. list-table:: Link errors
    :header-rows: 1
@@ -516,8 +517,11 @@ raise ``irq`` when enabled.
    * - Header flit before the port is up, or an initialization flit with
        the wrong socket number
      - PROTOCOL
-   * - A response for a tracker that is not waiting for it
-     - UNEXPECTED (not reported yet, see the known issues)
+   * - A SnpRsp, SnpData, CompAck or WbData for a home tracker or
+       blocked-line entry that is not waiting for it, or a CompData or WbGo
+       for a requester tracker that is not waiting for it (Unit interfaces,
+       Error reports)
+     - UNEXPECTED, with the source socket in place of the port
 
 When one port has a second error before the first has been captured, the
 second is lost.
