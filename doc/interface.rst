@@ -523,8 +523,10 @@ them.
        Error reports)
      - UNEXPECTED, with the source socket in place of the port
 
-When one port has a second error before the first has been captured, the
-second is lost.
+Link errors are captured in the order of the flits that carry them, and
+errors of flits accepted in the same cycle on different ports in ascending
+port order. When one port has a second error before the first has been
+captured, the second is lost.
 
 Protocol
 --------

@@ -401,6 +401,28 @@ module aeg_lnk (
   assign lnk_snp_rsp_ready = rsp_local[U_SNP] ? hom_grant[1] : rsp_ready[U_SNP];
   assign lnk_hom_rsp_ready = rsp_local[U_HOM] ? rqt_grant[0] : rsp_ready[U_HOM];
 
+  // a credit return is checked on the transmit side a cycle after its header
+  // leaves the receive side, so receive errors wait one cycle to keep the
+  // reports in the order of the flits
+  reg [AEG_PORTS-1:0] err_rx_valid_q;
+  reg [AEG_PORTS*AEG_ERR_W-1:0] err_rx_code_q;
+  reg [AEG_PORTS*AEG_OPC_W-1:0] err_rx_opc_q;
+  reg [AEG_PORTS*ERR_ADDR_W-1:0] err_rx_addr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_rx_valid_q <= {AEG_PORTS{1'b0}};
+    end else begin
+      err_rx_valid_q <= err_rx_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    err_rx_code_q <= err_rx_code;
+    err_rx_opc_q  <= err_rx_opc;
+    err_rx_addr_q <= err_rx_addr;
+  end
+
   // error capture, one report per cycle, sources interleaved rx and tx per port
   reg [ERR_SOURCES-1:0] err_pending_q;
   reg [AEG_ERR_W-1:0] err_code_q[0:ERR_SOURCES-1];
@@ -409,11 +431,11 @@ module aeg_lnk (
   reg [ERR_SOURCES-1:0] err_take;
   wire [ERR_SOURCES-1:0] err_event = {
     err_tx_valid[2],
-    err_rx_valid[2],
+    err_rx_valid_q[2],
     err_tx_valid[1],
-    err_rx_valid[1],
+    err_rx_valid_q[1],
     err_tx_valid[0],
-    err_rx_valid[0]
+    err_rx_valid_q[0]
   };
   integer e;
 
@@ -446,9 +468,9 @@ module aeg_lnk (
     for (e = 0; e < ERR_SOURCES; e = e + 1) begin
       if (err_event[e] && (!err_pending_q[e] || err_take[e])) begin
         if (e[0] == 1'b0) begin
-          err_code_q[e] <= err_rx_code[(e/2)*AEG_ERR_W+:AEG_ERR_W];
-          err_opc_q[e]  <= err_rx_opc[(e/2)*AEG_OPC_W+:AEG_OPC_W];
-          err_addr_q[e] <= err_rx_addr[(e/2)*ERR_ADDR_W+:ERR_ADDR_W];
+          err_code_q[e] <= err_rx_code_q[(e/2)*AEG_ERR_W+:AEG_ERR_W];
+          err_opc_q[e]  <= err_rx_opc_q[(e/2)*AEG_OPC_W+:AEG_OPC_W];
+          err_addr_q[e] <= err_rx_addr_q[(e/2)*ERR_ADDR_W+:ERR_ADDR_W];
         end else begin
           err_code_q[e] <= err_tx_code[(e/2)*AEG_ERR_W+:AEG_ERR_W];
           err_opc_q[e]  <= {AEG_OPC_W{1'b0}};
