@@ -23,7 +23,10 @@ Rows 9 and 27 left the table when a timing change removed their lines, and
 rows 31 and 32 were drawn to replace them. Row 16 (the requester's request
 register leaving reset valid) left the table when the single request register
 was replaced by one request head per home and class, which removed its line.
-No replacement has been drawn for it yet. Row 24 (the request op channel
+Rows 2 and 14 (the receive side's routing of home and requester messages) left
+the table when the receive side was rewritten to unpack one message per cycle,
+which removed their lines. Rows 33 to 35 were drawn to replace rows 2, 14 and
+16 (``draw.sh 3 20261220``). Row 24 (the request op channel
 leaving reset valid) survived until the requester's checker gained the rule
 that a lookup op is offered only for a tracker that waits for it, and
 ``top/latency`` now catches it. Row 18 (the ``llc_wb`` holding register never
