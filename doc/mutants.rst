@@ -44,7 +44,7 @@ build error or a wall-clock time-out is not a catch.
 Survivors
 ---------
 
-Eight faults survive the tests as they stand. Each is either a gap in the
+Seven faults survive the tests as they stand. Each is either a gap in the
 tests, listed here and in the known issues of the README, or equivalent.
 
 .. list-table:: Surviving faults
