@@ -30,8 +30,8 @@ which removed their lines. Rows 33 to 35 were drawn to replace rows 2, 14 and
 leaving reset valid) survived until the requester's checker gained the rule
 that a lookup op is offered only for a tracker that waits for it, and
 ``top/latency`` now catches it. Row 18 (the ``llc_wb`` holding register never
-filled) is caught by ``top/random_2s`` seed 1 instead of ``top/random_4s``
-seed 1, which no longer catches it after the requester's timing changes.
+filled) was caught by ``top/random_4s`` seed 1 and then by ``top/random_2s``
+seed 1, and after the later changes of timing no test catches it.
 
 When the home serializer was split into modules, the lines of rows 11 and 26
 moved unchanged into the arrival module (``aeg_hom_arv``), and their file and
@@ -44,7 +44,7 @@ build error or a wall-clock time-out is not a catch.
 Survivors
 ---------
 
-Seven faults survive the tests as they stand. Each is either a gap in the
+Eight faults survive the tests as they stand. Each is either a gap in the
 tests, listed here and in the known issues of the README, or equivalent.
 
 .. list-table:: Surviving faults
@@ -76,6 +76,14 @@ tests, listed here and in the known issues of the README, or equivalent.
      - The error source taken is all ones while no error is pending
      - Gap. The link error test injects errors far apart, so no error is
        taken in the cycle it arrives.
+   * - 18
+     - aeg_rqt
+     - The ``llc_wb`` data that meets a back-invalidation writeback in the
+       same cycle is never written from its holding register
+     - Gap. The collision is rare in the tests, and none of
+       ``top/random_2s``, ``random_3s``, ``random_4s``, ``reset_traffic`` or
+       ``dr06_backinv_dirty`` (seeds 1 and 2 where listed) makes it happen
+       with the line read back afterwards.
    * - 19
      - aeg_rqt
      - A new read tracker counts as looked up before its lookup
