@@ -80,10 +80,10 @@ tests, listed here and in the known issues of the README, or equivalent.
      - aeg_rqt
      - The ``llc_wb`` data that meets a back-invalidation writeback in the
        same cycle is never written from its holding register
-     - Gap. The collision is rare in the tests, and none of
-       ``top/random_2s``, ``random_3s``, ``random_4s``, ``reset_traffic`` or
-       ``dr06_backinv_dirty`` (seeds 1 and 2 where listed) makes it happen
-       with the line read back afterwards.
+     - Gap. The collision is rare in the tests. None of ``top/random_2s``
+       seed 1, ``random_3s`` seeds 1 and 2, ``random_4s`` seed 1,
+       ``reset_traffic`` seed 1 and ``dr06_backinv_dirty`` seeds 1 and 2
+       catches it.
    * - 19
      - aeg_rqt
      - A new read tracker counts as looked up before its lookup
