@@ -48,9 +48,13 @@ the sockets named in the region's sharer vector.
 - Region states Invalid, Unknown, Shared and Private, 64 line-presence bits
   and a 3-bit remote-sharer vector per entry. Private is relearned from the
   region-present bits of snoop responses.
+- Replacement among the active, unpinned ways that favours entries with few
+  lines present, and four set reservations that let a parked read or a sweep
+  through a set whose ways new hits keep pinned.
 - 96 requester trackers with per-line and per-region CAMs, replay of a request
   that observes a snoop of its region while unsnooped, epoch tags, Retry with
-  parking and wake-up.
+  parking and wake-up, and one request head per home so that a home without
+  credits holds back no other.
 - Home serializer with 48 read and 16 writeback trackers, per-line blocking,
   a 64-entry blocked-line table, and dirty data always written to memory.
 - Snoop responder that answers absent lines without the LLC, and a
@@ -59,13 +63,16 @@ the sockets named in the region's sharer vector.
 - Link layer with REQ, SNP, RSP and DAT classes, per-class credits for each
   remote socket and 256-bit flits carrying up to three messages.
 - APB4 registers with a home map, shadow and active modes applied at an epoch
-  boundary, error capture and an interrupt. A C register header is in
-  `sw/aeg_regs.h`.
+  boundary, socket leave and join, 13 event counters, error capture
+  (malformed flits, credit errors and unexpected messages) and an interrupt.
+  The C register header `sw/aeg_regs.h` is checked against the register map
+  by `make lint`.
 
 The specification is `doc/interface.rst`. The design review table is in
-`doc/design_review.rst`, the protocol models are described in
-`doc/protocol_model.rst`, and the testbenches in `doc/verification.rst` and
-`doc/verification_units.rst`.
+`doc/design_review.rst`, the microarchitecture notes in
+`doc/microarchitecture.rst`, the protocol models in `doc/protocol_model.rst`,
+the testbenches in `doc/verification.rst` and `doc/verification_units.rst`,
+and the planted faults in `doc/mutants.rst`.
 
 ## Building and testing
 
@@ -73,72 +80,82 @@ The specification is `doc/interface.rst`. The design review table is in
 make lint test elab mutants planted
 ```
 
-This is the command that CI runs. `make lint` runs Verilator `-Wall` and slang
-on the design, `make test` runs every test of `dv/tests/tests.txt` on its fixed
-seed, `make elab` runs the synthesis lint, and `make mutants` runs the planted
-one-line faults of `dv/mutants/mutants.tsv` that the tests catch, and
-`make planted` the deliberate test bugs (`doc/mutants.rst`). `make model` runs the protocol
-models and `make synth` the full-size synthesis, both outside CI. `make test SIM=verilator`
-runs the tests under Verilator instead of the team simulator. The team's
-tools, and which step each one runs, are listed in `tools/README.rst`.
+This is the command that CI runs. `make lint` runs Verilator `-Wall`, slang
+and the register-header check, `make test` runs every test of
+`dv/tests/tests.txt` on its fixed seed, `make elab` runs the synthesis lint,
+`make mutants` runs the planted one-line faults of `dv/mutants/mutants.tsv`
+that the tests catch, and `make planted` the deliberate test bugs. The
+targets are measured by tests of the list and can be run alone with
+`make latency`, `make throughput`, `make snoop_ratio` and `make mode_stop`.
+`make model` runs the protocol models and `make synth` the full-size
+synthesis, both outside CI. `make test SIM=verilator` runs the tests under
+Verilator instead of the team simulator. The team's tools, and which step
+each one runs, are listed in `tools/README.rst`.
 
 ## Measured results
 
 | Target | Specification | Measured | Make target |
 |---|---|---|---|
 | Local Private miss, `llc_req` handshake to `mem_req` valid | at most 6 cycles | 6 cycles | `make latency` |
-| Lookups per clock, 70% requests and 30% snoops, four sockets | at least 0.85 | 0.947 | `make throughput` |
-| Filtered snoops as a share of broadcast snoops, packet workload | at most 15% | missed, 16.1% | `make snoop_ratio` |
-| Longest acceptance stop at a mode change | at most 32 cycles | missed, 117 cycles | `make mode_stop` |
-| Clock, ASAP7 slow corner | 600 MHz (1,667 ps) | missed, worst setup slack -230.9 ps after synthesis (493,664 cells); the synthesis tool's layout estimate meets it with 10 ps to spare | `make synth` |
+| Lookups per clock, 70% requests and 30% snoops, four sockets | at least 0.85 | 0.978 (seed 1) | `make throughput` |
+| Filtered snoops as a share of broadcast snoops, packet workload | at most 15% | missed, 15.97% (seed 1) | `make snoop_ratio` |
+| Longest acceptance stop at a mode change | at most 32 cycles | missed, 144 cycles (seed 1) | `make mode_stop` |
+| Clock, ASAP7 slow corner | 600 MHz (1,667 ps) | missed, worst setup slack -191.9 ps after synthesis | `make synth` |
+
+The last `make synth` run gave a total negative slack of -93,710 ps over
+451,679 cells, and the synthesis tool's layout estimate met the clock with
+1 ps to spare. Slacks are taken with ideal clocks and fan-out wire loads.
+
+| Unit | Worst setup slack (ps) | Total negative slack (ps) | Cells |
+|---|---|---|---|
+| `aeg_rqt` | -171.6 | -68,776.7 | 175,382 |
+| `aeg_rfa` | 116.3 | 0 | 69,788 |
+| `aeg_rse` | 280.1 | 0 | 2,139 |
+| `aeg_hom` | -191.9 | -24,794.4 | 66,844 |
+| `aeg_snp` | 160.4 | 0 | 24,275 |
+| `aeg_biv` | -102.1 | -139.0 | 15,774 |
+| `aeg_lnk` | 48.7 | 0 | 95,084 |
+| `aeg_cfg` | 183.0 | 0 | 2,132 |
+| top-level glue | | | 261 |
 
 ## Known issues
 
-- Timing: `make synth` misses the 600 MHz clock at the slow corner after two
-  rounds of fixes. The best figure is a worst setup slack of -230.9 ps (total
-  -93,225 ps) with ideal clocks and fan-out wire loads, down from -887 ps. The
-  failing paths per unit are: `aeg_rqt` -230.9 ps (tracker state through the
-  fill arbiter to the fill tracker number), `aeg_hom` -166.7 ps (the 48-entry
-  round-robin snoop arbiter, a linear chain), `aeg_lnk` -135.6 ps (transmit
-  class choice into the credit counters) and `aeg_snp` -15.4 ps (the late
-  `lnk_snp_rsp_ready` into the response register load). The other units meet
-  the clock.
-- The protocol models do not finish within the five-minute limit, so
-  `make model` fails and proves nothing yet. Two counterexamples are
-  confirmed (`doc/protocol_model.rst`).
-- The snoop-ratio target is missed: filtered mode sends 16.1% of the
+- Timing: `make synth` misses 600 MHz at the slow corner after the rounds of
+  fixes on the four paths that failed first, which now meet the clock or
+  improved (worst slack -230.9 ps before them, total -93,225 ps). The worst
+  paths now are the local Private miss in `aeg_hom` (the filter result
+  through the requester and the local loopback, the home's source pick and
+  its line search into the request register), which can take no register
+  without breaking the 6-cycle latency, and the request heads of `aeg_rqt`
+  (a head's valid through the 96-tracker request pick into the head
+  register). Figures move between runs of unchanged logic: `aeg_biv` gave
+  +38.3 ps in one run and -102.1 ps in the next, and the total negative
+  slack -35,702 ps and -93,710 ps.
+- The snoop-ratio target is missed: filtered mode sends 15.97% of the
   broadcast snoops. The 256 KB rings are still being read for the first time
   after the 20,000-request warmup, and every read of a new region before the
   merge of its first read snoops all three other sockets.
-- The mode-change target is missed: a filter enable and the way-mask
-  reduction that follows it stop `llc_req` for up to 117 cycles, while every
-  read tracker is busy with the load of the broadcast epoch. With requests
-  offered in 25% of cycles instead of 40%, no change stops it.
-- The measurement bench (`dv/perf`) has been run only in the team simulator
-  (Verilator's front end accepts it), and `make snoop_ratio` takes about 5
-  minutes of simulator time.
-- The event counters are not built, so the counter region answers with
-  PSLVERR. The test `top/regs` fails on this and is kept in the list as a
-  known failure.
-- Leave and join, four-socket mode changes and the lone reset of one socket
-  have no top-level test yet. Filter enable and disable, way-mask changes and
-  link errors are tested with two and three sockets.
-- The top-level testbench passes Verilator's front end, but its full C++
-  build of the final sources did not finish within 25 minutes on four jobs,
-  so it has not been run under Verilator to the end. Earlier sources built in
-  5 to 13 minutes and ran. `make test` uses the team simulator.
-- Set reservations (review case SR-4) bound the wait of the read or sweep
-  that holds a set's reservation, not of the other reads of that set. In
-  `rfa/random_starve`, where new regions keep arriving in a set with one
-  active way, a read waited up to 9,417 cycles before it was served (seeds 1
-  to 5, `make run BENCH=rfa T=random_starve`). The reservation has no
-  top-level test yet.
-- A response for a tracker that is not waiting for it is dropped by the home
-  and the requester without setting `ERR_STATUS.UNEXPECTED`, because neither
-  unit reports errors yet.
-- A leaving socket reports Departed without waiting for outstanding LLC
-  snoops and BackInvs, which the specification requires.
-- The requester's request channel is one queue for every home, so a request
-  to a home without credits holds back requests to other homes.
-- Eight of the thirty planted faults survive the tests (`doc/mutants.rst`),
-  which shows gaps in the tests.
+- The mode-change target is missed: a filter enable stops `llc_req` for up to
+  144 cycles and the way-mask reduction that follows it for 90, while every
+  read tracker is busy with the load of the broadcast epoch. The stop is the
+  tracker pool being full, which the measurement counts as well. The request
+  rate of the workload (40% of cycles) is a choice of the test, because the
+  specification gives none.
+- Set reservations bound the wait of the read or sweep that holds a set's
+  reservation, not of the other reads of that set, which re-enter on the
+  256-cycle limit. In `rfa/random_starve`, where new regions keep arriving in
+  a set with one active way, a read waited up to 9,417 cycles (seeds 1 to 5).
+  When all four reservations are in use a waiting read takes none, and a
+  holder whose victim has lines has no bound while no slot is free.
+- `REQ_EN` resets to 1, so a socket that is reset alone accepts reads before
+  the other sockets have added it back. The join procedure of the
+  specification assumes software holds them off.
+- The requester matches an unexpected CompData or WbGo by tracker number
+  only, so a stray message for a busy tracker with another address is taken
+  as its own. The test of unexpected messages sends them to idle trackers
+  only.
+- The event counters for lookups, hits, allocations and victims are checked
+  by `top/counters` against bounds and sums, not exact values.
+- A receive port unpacks one message per cycle, so a header flit with three
+  messages holds the port for three cycles.
+- Eight of the thirty planted faults survive the tests (`doc/mutants.rst`).
