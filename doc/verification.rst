@@ -87,38 +87,14 @@ options that differ from a plain build keep the C++ compile short.
 The four bridges are compiled as four copies of their code, because Verilator gives every
 instance its own scheduling functions, and the build holds 77 MB of C++ in all.
 
-The top-level list was run with ``make test SIM=verilator FILTER=top/`` and with the team
-simulator (``make test FILTER=top/``), two tests at a time, on a shared 8-core machine whose
-load average stayed between 30 and 95. The build with three compile jobs took 896 s, of which
-823 s were the C++ compile. The 41 tests that did not wait for the build ran for 334 s in all,
-the longest (``random_4s`` seed 1) for 33 s, against 3,030 s for the whole list under the team
-simulator. ``run_tests.sh`` counts the build in the time limit of the first tests
-(``TEST_TIMEOUT``, 600 s), so ``rd_shared_local`` and ``rd_shared_remote`` timed out while they
-waited for it and passed when run again.
-
-.. list-table:: Top-level tests under both simulators
-   :header-rows: 1
-
-   * - Result
-     - Team simulator
-     - Verilator
-   * - Passed
-     - 44
-     - 43
-   * - Expected failure (``regs``)
-     - 1
-     - 1
-   * - Failed
-     - 0
-     - 1 (``backinv_meets_snoop`` seed 1)
-
-Every other test has the same verdict under both. The counts in the PASS lines differ between
-the two, because the order in which processes of one time step run differs. Under Verilator
-``backinv_meets_snoop`` seed 1 stops in its third round with "no back-invalidation slot taken":
-the read that should push a region with dirty lines into a slot did not within 2,000 cycles.
-The failure repeats with other ``+verilator+seed`` values and with ``+verilator+rand+reset+0``,
-so it does not come from the random start state, and its cause has not been found. The unit
-benches were not run under Verilator.
+``make test SIM=verilator`` builds every bench of the list before the first test
+starts, so no test's time limit covers a build. The whole list (117 rows, all four benches)
+was run under both simulators, three tests at a time, on a shared 8-core machine. Under
+Verilator the builds took 77 s (``hom``), 181 s (``perf``), 23 s (``rfa``) and 418 s
+(``top``) with three compile jobs, and the whole run 21.5 minutes. Both simulators gave the
+same verdict for every row: 115 passed and the same 2 expected failures (``perf/snoop_ratio``
+and ``perf/mode_stop``). The counts in the PASS lines differ between the two, because the
+order in which processes of one time step run differs.
 
 .. list-table:: Plusargs
    :header-rows: 1
@@ -442,7 +418,10 @@ built for never happened. A, B and C are sockets 0, 1 and the last socket.
        slot, C reads one of its dirty lines while A reads another line of
        the victim region and, once the BackInv has taken it, the dirty line
        again. The snoop from C must queue behind the BackInv at A's LLC, be
-       answered I, and C's fill must carry A's data.
+       answered I, and C's fill must carry A's data. The victim is the
+       region that turns up in a slot that was free when the round began,
+       and the lines A reads back are stored again where they are granted E,
+       because a region can be a victim in two rounds.
    * - ``dr02_given``
      - 3
      - A holds x dirty (homed at B). B sends RdOwn x and C RdShared x while A
@@ -764,9 +743,7 @@ rings by the end of its window. A missed target stays in the test list as a
 known failure with its figure.
 
 Seed 2 gives 0.958 lookups per clock (``make run BENCH=perf T=throughput
-S=2``). The bench has been run in the team simulator only. Verilator 5.052
-accepts it, and ``tb_top`` with the pinned-set test, with ``--lint-only
---timing``, but neither has been built or run under Verilator.
+S=2``). The bench also runs under Verilator (Verilator build and run, above).
 Reset, stray message, stall and membership tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
