@@ -5,7 +5,7 @@ The plan of the bridge was reviewed before design work by reviewers who had no
 part in it. They worked concrete cases through the plan and reported only the
 faults they could show. A second reading of the plan against the requirements
 found five more cases (SR-1 to SR-5). Faults found later in the design itself
-are listed as IF-1 onward and from DR-15 on. Every fix below is part of the
+are listed as IF-1 onward. Every fix below is part of the
 specification. The last column names the test or model run that covers the
 case, or says plainly that none does yet.
 
@@ -30,7 +30,7 @@ Tests are named as bench/test (``make test`` runs them, list in
      - The home writes every dirty snoop response to memory before the line
        is released, and grants E, never M.
      - top/dr01_dirty_replay, top/random_2s, hom unit bench; message model
-       switch MC-3 (not confirmed within the time limit)
+       switch MC-3
    * - DR-02
      - A writeback tracker waiting for WbGo gives its dirty data to two
        snoops in turn, so a stale copy reaches the second requester.
@@ -38,8 +38,7 @@ Tests are named as bench/test (``make test`` runs them, list in
      - The first snoop takes the data and marks the tracker given. Later
        snoops get none, and the WbData is sent cancelled. The home asserts
        at most one dirty response per request.
-     - top/dr02_given, home checker; message model switch MC-2 (not
-       confirmed within the time limit)
+     - top/dr02_given, home checker; message model switch MC-2
    * - DR-03
      - A same-set op in the next cycle misses the previous op's pin, slot
        allocation and contents, so a pinned entry can be evicted.
@@ -62,8 +61,7 @@ Tests are named as bench/test (``make test`` runs them, list in
      - deadlock
      - Wake events are compared with the ops in P0 to P3, and a parked
        tracker re-enters after 256 cycles.
-     - rfa/wake, top/mc8_wake; pipeline model switch MC-8 (not confirmed
-       within the time limit)
+     - rfa/wake, top/mc8_wake; pipeline model switch MC-8
    * - DR-06
      - Five dirty BackInv responses with four writeback trackers kept. The
        fifth cannot be accepted and blocks the snoop responses behind it.
@@ -77,7 +75,8 @@ Tests are named as bench/test (``make test`` runs them, list in
      - budget miss
      - Every op carries the mode and epoch sampled at P0, and the switch
        flips between two cycles with no stop.
-     - no test yet, the mode-change measurement is not built
+     - perf/mode_stop, which misses the limit (the tracker pool is full
+       in the broadcast epoch, README known issues)
    * - DR-08
      - A leave flush misses a region allocated behind it by a read accepted
        before the leave, so the socket reports Departed while holding a line.
@@ -92,8 +91,7 @@ Tests are named as bench/test (``make test`` runs them, list in
      - deadlock
      - A port that is up and receives an initialization flit answers with
        one of its own.
-     - top/mc4_leave_read, top/leave_join; message model switch MC-5 (not
-       confirmed within the time limit)
+     - top/mc4_leave_read, top/leave_join; message model switch MC-5
    * - DR-10
      - Home trackers and credits sized by the round trip instead of the
        credit loop carry half the reads that 0.85 lookups per clock need.
@@ -101,7 +99,7 @@ Tests are named as bench/test (``make test`` runs them, list in
      - Credits are queue slots sized by the credit loop (16 read, 8
        writeback, 16 snoop per remote socket) and trackers are shared pools
        behind the queues.
-     - no test yet, the throughput measurement is not built
+     - perf/throughput
    * - DR-11
      - The latency walk left out P0 and came to 7 cycles.
      - target miss
@@ -113,7 +111,8 @@ Tests are named as bench/test (``make test`` runs them, list in
      - budget miss
      - Software stops the leaving socket's cores first. The 32-cycle limit
        applies to the sockets that keep running.
-     - no test yet
+     - perf/mode_stop (the member-mask change, measured on the sockets that
+       keep running), top/leave_join
    * - DR-13
      - An entry with a valid bit is 96 bits and fills the 768-bit row.
      - minor
@@ -125,8 +124,8 @@ Tests are named as bench/test (``make test`` runs them, list in
        clock.
      - minor
      - Four-entry write buffers.
-     - rfa/random_busy (write buffers never overflow, checked by assertion);
-       no throughput figure yet
+     - rfa/random_busy (write buffers never overflow, checked by assertion),
+       perf/throughput
    * - IF-1
      - The APB slave completed reads while the registers were in reset and
        in the synchronizer cycles after it, so a port accepted transfers
@@ -148,9 +147,9 @@ Tests are named as bench/test (``make test`` runs them, list in
        count of LLC work owed is zero. A snoop is counted from its lookup
        result and a BackInv from ``llc_snp``, and each LLC response takes
        one off.
-     - assertions that Departed follows the drain, that no LLC snoop is
-       sent while departed and that the count never wraps; no leave test
-       in the test list yet
+     - top/departed_llc, top/leave_join; assertions that Departed follows
+       the drain, that no LLC snoop is sent while departed and that the
+       count never wraps
    * - SR-1
      - A snoop to a line whose BackInv is outstanding is answered I before
        the BackInv response with the dirty data, so the home grants the
@@ -161,7 +160,7 @@ Tests are named as bench/test (``make test`` runs them, list in
        across lines.
      - top/backinv_meets_snoop, top/llc_order, and top/selftest_line_order,
        which shows the check fires when the LLC breaks the rule; message
-       model switch MC-1 (not confirmed within the time limit)
+       model switch MC-1
    * - SR-2
      - A home read tracker is freed while its memory write is still waiting
        for ``mem_req``. A new request reuses the line buffer row, and the
@@ -189,8 +188,8 @@ Tests are named as bench/test (``make test`` runs them, list in
        after the pins present at the take have retired. Reads other than the
        holder are not bounded.
      - rfa/reserve, rfa/reserve_sweep, rfa/random_starve (hold time of every
-       reservation and the drain of every waiting read checked); no
-       top-level test yet
+       reservation and the drain of every waiting read checked),
+       top/pin_progress
    * - SR-5
      - A departure sweep still running when its socket rejoins erases the
        sharer bits that the socket's new snoops set.
@@ -198,7 +197,7 @@ Tests are named as bench/test (``make test`` runs them, list in
      - An APPLY that adds a socket back is held until any departure sweep
        for that socket has finished. Request acceptance continues.
      - top/leave_join
-   * - DR-15
+   * - IF-3
      - A CompAck for a blocked-line entry whose read has not yet sent
        CompData, or a snoop response from a socket whose snoop has not yet
        left, is taken as the awaited message. A stray CompAck then releases
@@ -209,3 +208,33 @@ Tests are named as bench/test (``make test`` runs them, list in
        that snoop has left. Anything else is dropped and reported as
        UNEXPECTED.
      - hom/unexpected, hom/random_unexpected
+   * - IF-4
+     - The home and the requester dropped a message for a tracker that was
+       not waiting for it without any report.
+     - error lost
+     - Both units drop such a message, report UNEXPECTED with the source
+       socket, opcode and address, and change no tracker.
+     - top/unexpected, hom/unexpected, hom/random_unexpected
+   * - IF-5
+     - The requester kept one request queue for every home, so a request to
+       a home without credits held back the requests to every other home.
+     - one link stops the socket
+     - One request head per home and class, each offered only while the
+       link reports room for it.
+     - top/stalled_home
+   * - IF-6
+     - Reads in the link layer could index past the end of their arrays,
+       where simulation gives X and a netlist any value, so the two could
+       disagree.
+     - equivalence check fails
+     - The reads are guarded or one-hot, and the synthesis lint fails on
+       any such read.
+     - ``make elab``
+   * - IF-7
+     - A credit-return error is found a cycle later than an error of the
+       flit itself, so of two flits with errors on two ports in consecutive
+       cycles the later one was captured in ``ERR_INFO``.
+     - wrong error captured
+     - Receive errors wait one cycle, so link errors are captured in flit
+       order, and in port order for one cycle.
+     - top/link_errors_ports
