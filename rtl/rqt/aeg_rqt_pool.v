@@ -65,32 +65,7 @@ module aeg_rqt_pool #(
   localparam [N-1:0] SECOND = {{(N - 2) {1'b0}}, 2'b10};
   localparam [N-1:0] LAST = {1'b1, {(N - 1) {1'b0}}};
 
-  function [ID_W-1:0] encode;
-    input [N-1:0] onehot;
-    integer k;
-    begin
-      encode = {ID_W{1'b0}};
-      for (k = 0; k < N; k = k + 1) begin
-        if (onehot[k]) begin
-          encode = encode | k[ID_W-1:0];
-        end
-      end
-    end
-  endfunction
-
-  // lowest set bit, with a log-depth prefix or
-  function [N-1:0] lowest;
-    input [N-1:0] vec;
-    integer d;
-    reg [N-1:0] acc;
-    begin
-      acc = vec;
-      for (d = 1; d < N; d = d + d) begin
-        acc = acc | (acc << d);
-      end
-      lowest = vec & ~(acc << 1);
-    end
-  endfunction
+  `include "aeg_onehot.vh"
 
   function [N-1:0] reverse;
     input [N-1:0] vec;

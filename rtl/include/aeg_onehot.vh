@@ -1,0 +1,28 @@
+// one-hot encode and lowest-bit pick over the N and ID_W of the includer
+
+function [ID_W-1:0] encode;
+  input [N-1:0] onehot;
+  integer k;
+  begin
+    encode = {ID_W{1'b0}};
+    for (k = 0; k < N; k = k + 1) begin
+      if (onehot[k]) begin
+        encode = encode | k[ID_W-1:0];
+      end
+    end
+  end
+endfunction
+
+// lowest set bit, with a log-depth prefix or
+function [N-1:0] lowest;
+  input [N-1:0] vec;
+  integer d;
+  reg [N-1:0] acc;
+  begin
+    acc = vec;
+    for (d = 1; d < N; d = d + d) begin
+      acc = acc | (acc << d);
+    end
+    lowest = vec & ~(acc << 1);
+  end
+endfunction
