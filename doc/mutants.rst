@@ -33,6 +33,10 @@ that a lookup op is offered only for a tracker that waits for it, and
 filled) was caught by ``top/random_4s`` seed 1 and then by ``top/random_2s``
 seed 1, and after the later changes of timing no test catches it.
 
+Row 5 (the line search at acceptance matching every other tracker) survived
+until the throughput measurement was built, and ``perf/throughput`` now catches
+it, because every request then waits for all older ones.
+
 When the home serializer was split into modules, the lines of rows 11 and 26
 moved unchanged into the arrival module (``aeg_hom_arv``), and their file and
 line were updated. No row lost its line in that split.
@@ -44,7 +48,7 @@ build error or a wall-clock time-out is not a catch.
 Survivors
 ---------
 
-Eight faults survive the tests as they stand. Each is either a gap in the
+Seven faults survive the tests as they stand. Each is either a gap in the
 tests, listed here and in the known issues of the README, or equivalent.
 
 .. list-table:: Surviving faults
@@ -55,12 +59,6 @@ tests, listed here and in the known issues of the README, or equivalent.
      - Unit
      - Fault
      - Assessment
-   * - 5
-     - aeg_rqt
-     - Line search at acceptance matches every other tracker
-     - Gap. Every request waits for all older ones, so the random test runs
-       17 times longer but stays correct. Only a throughput measurement would
-       see it.
    * - 6
      - aeg_rqt
      - A one-hot decode is built two bits wider before truncation
@@ -74,8 +72,9 @@ tests, listed here and in the known issues of the README, or equivalent.
    * - 8
      - aeg_lnk
      - The error source taken is all ones while no error is pending
-     - Gap. The link error test injects errors far apart, so no error is
-       taken in the cycle it arrives.
+     - Gap. ``top/link_errors`` injects errors far apart, and
+       ``top/link_errors_ports`` (errors on two ports in consecutive cycles,
+       seeds 1 and 2) does not catch it either.
    * - 18
      - aeg_rqt
      - The ``llc_wb`` data that meets a back-invalidation writeback in the
@@ -88,12 +87,13 @@ tests, listed here and in the known issues of the README, or equivalent.
      - aeg_rqt
      - A new read tracker counts as looked up before its lookup
      - Gap. From the tracker code, it should cause extra replays and keep
-       presence bits longer. No test checks that a read which looks up after
-       a snoop is not replayed.
+       presence bits longer. ``top/snoop_then_read`` (seeds 1 and 2), which
+       checks the replays of reads around a snoop, does not catch it.
    * - 20
      - aeg_snp
      - A writeback search that finds its port busy is never parked
-     - Gap. The search port is never busy in the tests.
+     - Gap. The search port is never busy in the tests, ``top/unexpected``
+       seed 1 included.
    * - 22
      - aeg_hom
      - A memory write of writeback tracker 48 also marks read tracker 48
