@@ -162,4 +162,11 @@ The last `make synth` run gave a total negative slack of -93,710 ps over
   by `top/counters` against bounds and sums, not exact values.
 - A receive port unpacks one message per cycle, so a header flit with three
   messages holds the port for three cycles.
-- Eight of the thirty planted faults survive the tests (`doc/mutants.rst`).
+- `make model` passes (seven configurations searched in full, eight of the
+  nine counterexample switches found), but the models leave parts out
+  (`doc/protocol_model.rst`). The pipeline model has no probe merges, so
+  MC-7 (the replay mark taken ahead of the snoop's own lookup) is not
+  reachable there. The liveness properties (drain and rejoin) are checked
+  only in the lone-reset run, and deadlock by the stuttering check.
+- Seven of the thirty planted faults survive the tests, and no equivalence
+  proof has been run for the three judged equivalent (`doc/mutants.rst`).
