@@ -622,8 +622,9 @@ the measured read rate it is full after about 49,000 cycles. The warmup then
 runs 20,000 cycles, and the lookups are counted over the next 20,000 cycles.
 A lookup is a transfer on the ``rqt_req_op`` or ``snp_op`` channel into
 ``aeg_rfa``, less the ``rqt_req_op`` ops killed by ``rqt_cancel_p1`` in the
-next cycle. Replays, re-entries, merges and sweeps are not lookups. The event
-counters are not built, so they are not read. The test fails below 0.85
+next cycle. Replays, re-entries, merges and sweeps are not lookups. The
+lookup counter of the bridge is not read, because the count is taken at
+the channels independently of it. The test fails below 0.85
 lookups per clock, and when the window holds no eviction or no snoop.
 
 Snoop ratio
@@ -940,8 +941,9 @@ Not covered
 -----------
 
 The testbench does not yet drive a header flit before a port is up or an
-initialization flit with the wrong socket number. The event counters are only read, because the specification
-does not list them. The cover point ``snoop_held_cycles`` has stayed at
+initialization flit with the wrong socket number. The event counters of
+lookups, hits, allocations and victims are checked by ``top/counters`` against
+bounds and sums, not exact values. The cover point ``snoop_held_cycles`` has stayed at
 zero in every run so far, because the bridge accepts ``llc_wb`` before a
 snoop to the same line falls due, so the rule that holds a snoop behind a
 presented eviction is kept by the model but not exercised.
