@@ -464,6 +464,24 @@ built for never happened. A, B and C are sockets 0, 1 and the last socket.
        BackInv by up to 250, and returned in random order across lines and in
        order for one line. At least one response must pass an older one.
        Ends with the flush and the final memory check.
+   * - ``wb_meets_binv``
+     - 2
+     - A holds six dirty lines in each of eight regions of one filter set.
+       Twelve more regions of the set are filled, and while each one's
+       victim is back-invalidated A's LLC evicts 32 dirty lines of other sets
+       with WbDirty presented in every free cycle. WbDirty acceptances in the
+       cycle of a dirty BackInv response are counted and must be non-zero.
+       B then reads every written line, and memory must match after the
+       final flush.
+   * - ``snoop_burst_wb``
+     - 4
+     - In eight rounds A holds 48 dirty lines homed at the other three
+       sockets (links at a fixed 40 cycles). A evicts half of them while
+       each home reads all of them and eight lines of the region A does not
+       hold, so snoops meet A's writeback trackers before WbGo. Snoop data,
+       fills and memory are checked by the reference model. At least one
+       snoop must be answered from a writeback tracker and one with dirty
+       LLC data.
 
 The scenarios of the protocol model map onto these tests as follows. MC-1 is
 ``backinv_meets_snoop``, MC-2 is ``dr02_given``, MC-3 is

@@ -1525,6 +1525,7 @@ module tb_top;
   `include "tb_tests_counters.svh"
   `include "tb_tests_perf.svh"
   `include "tb_tests_system.svh"
+  `include "tb_tests_mutants.svh"
 
   // end of test
   int latency = -1;
@@ -1642,6 +1643,8 @@ module tb_top;
       "link_errors_ports": test_link_errors_ports();
       "epoch_line": test_epoch_line();
       "snoop_then_read": test_snoop_then_read();
+      "wb_meets_binv": test_wb_meets_binv();
+      "snoop_burst_wb": test_snoop_burst_wb();
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
