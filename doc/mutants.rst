@@ -31,7 +31,9 @@ leaving reset valid) survived until the requester's checker gained the rule
 that a lookup op is offered only for a tracker that waits for it, and
 ``top/latency`` now catches it. Row 18 (the ``llc_wb`` holding register never
 filled) was caught by ``top/random_4s`` seed 1 and then by ``top/random_2s``
-seed 1, and after the later changes of timing no test catches it.
+seed 1, and after the later changes of timing no random test catches it.
+``top/wb_meets_binv`` now catches it by making WbDirty acceptances meet dirty
+BackInv responses on purpose.
 
 Row 5 (the line search at acceptance matching every other tracker) survived
 until the throughput measurement was built, and ``perf/throughput`` now catches
@@ -48,7 +50,7 @@ build error or a wall-clock time-out is not a catch.
 Survivors
 ---------
 
-Seven faults survive the tests as they stand. Each is either a gap in the
+Six faults survive the tests as they stand. Each is either a gap in the
 tests, listed here and in the known issues of the README, or equivalent.
 
 .. list-table:: Surviving faults
@@ -75,14 +77,6 @@ tests, listed here and in the known issues of the README, or equivalent.
      - Gap. ``top/link_errors`` injects errors far apart, and
        ``top/link_errors_ports`` (errors on two ports in consecutive cycles,
        seeds 1 and 2) does not catch it either.
-   * - 18
-     - aeg_rqt
-     - The ``llc_wb`` data that meets a back-invalidation writeback in the
-       same cycle is never written from its holding register
-     - Gap. The collision is rare in the tests. None of ``top/random_2s``
-       seed 1, ``random_3s`` seeds 1 and 2, ``random_4s`` seed 1,
-       ``reset_traffic`` seed 1 and ``dr06_backinv_dirty`` seeds 1 and 2
-       catches it.
    * - 19
      - aeg_rqt
      - A new read tracker counts as looked up before its lookup

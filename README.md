@@ -168,5 +168,5 @@ The last `make synth` run gave a total negative slack of -93,710 ps over
   MC-7 (the replay mark taken ahead of the snoop's own lookup) is not
   reachable there. The liveness properties (drain and rejoin) are checked
   only in the lone-reset run, and deadlock by the stuttering check.
-- Seven of the thirty planted faults survive the tests, and no equivalence
+- Six of the thirty planted faults survive the tests, and no equivalence
   proof has been run for the three judged equivalent (`doc/mutants.rst`).
