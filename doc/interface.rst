@@ -519,8 +519,8 @@ them.
      - PROTOCOL
    * - A SnpRsp, SnpData, CompAck or WbData for a home tracker or
        blocked-line entry that is not waiting for it, or a CompData or WbGo
-       for a requester tracker that is not waiting for it (Unit interfaces,
-       Error reports)
+       for a requester tracker that is not waiting for it or holds another
+       line (Unit interfaces, Error reports)
      - UNEXPECTED, with the source socket in place of the port
 
 Link errors are captured in the order of the flits that carry them, and
@@ -555,6 +555,14 @@ link, with the snoop set.
      - the sharer sockets that are members
    * - Private
      - none
+
+In filtered mode a read that hits an Unknown entry waits while another read
+tracker that looked up that entry and found it Unknown, or allocated it, is
+outstanding. The probe merge of that tracker will turn the entry Shared or
+Private, so the waiting read snoops only the sockets that can hold lines of the
+region, and a stream of reads through a new private region snoops once. The
+waiting read gets Retry (Filter entries) and re-enters when a tracker of its
+set retires. In broadcast mode the rule does not apply.
 
 The home serializes requests per line. It has 48 read trackers, 16
 writeback trackers and a 64-entry blocked-line table. When the line is free, the home reads
@@ -681,7 +689,8 @@ Filter rules, applied in pipeline order:
 
 1. A read that hits sets its line's presence bit. A read that misses allocates
    a victim way as Unknown with that one presence bit set. A read refused by a
-   set reservation does neither.
+   set reservation, or waiting for the lookup of an Unknown entry (Reads),
+   does neither.
 2. A snoop from requester socket C to a valid entry sets C's sharer bit and
    turns Private into Shared. A SnpInv clears the line's presence bit, except
    as stated under Snoops.
@@ -708,8 +717,9 @@ victim with presence bits moves to a free back-invalidation slot in the same
 cycle as the new entry is written. A victim with none is dropped. When no
 victim is available the read gets Retry and waits without occupying the
 pipeline until a tracker of that set retires or a slot frees, or at most 256
-cycles. A local read to a region held by a back-invalidation slot waits until
-the slot frees.
+cycles. A read that waits for the lookup of an Unknown entry (Reads) gets
+Retry in the same way, and takes no set reservation. A local read to a region
+held by a back-invalidation slot waits until the slot frees.
 
 Set reservations
 ~~~~~~~~~~~~~~~~
@@ -731,7 +741,8 @@ or the sweep.
    pins nothing and reports no hit.
 4. The holder's reads are looked up as usual. A read reservation is released
    when a read of the holder hits or allocates. A sweep reservation is
-   released when a sweep op of the set does not have to revisit it.
+   released when a sweep op of the set does not have to revisit it. A release
+   is a wake event for the set, so reads refused meanwhile re-enter at once.
 5. A reservation is taken only when the set holds none. When all 4 are in use
    the Retry takes none.
 
@@ -749,10 +760,11 @@ them has retired, provided a slot is free when its victim has presence bits.
 That retirement is a wake event for the set, so the read re-enters without
 waiting for the 256-cycle limit. A sweep likewise finishes the set within one
 revisit per remaining entry with presence bits after that retirement, under
-the same slot condition. The bound
-covers the holder only. Other reads of the set wait for the release and then
-compete again, so a steady stream of misses to one set can delay them over
-several reservations.
+the same slot condition. A holder that hits an Unknown entry waits for the
+tracker whose lookup found it (Reads), which has also looked up already. The
+bound covers the holder only. Other reads of the set re-enter at the release
+and then compete again, so a steady stream of misses to one set can delay
+them over several reservations.
 
 Back-invalidation
 -----------------
@@ -1201,11 +1213,13 @@ Requester and filter
 ~~~~~~~~~~~~~~~~~~~~
 
 ``rqt_pin_mask_p2`` has bit w set when an outstanding read tracker recorded
-bank, set and way w equal to the P2 op's. ``rqt_line_busy_p2`` is high when a
+bank, set and way w equal to the P2 op's. ``rqt_learn_mask_p2`` has bit w set
+when such a tracker found the entry Unknown or allocated it. ``rqt_line_busy_p2`` is high when a
 read tracker of the P2 op's line has looked up and not retired.
 ``rqt_region_busy_p2`` is high when any tracker is allocated in the P2 op's
 region. ``rqt_wake_*`` pulses for one cycle with the bank and set of a read
-tracker that retires after having recorded a way. ``rqt_epoch_active[e]`` is
+tracker that retires after having recorded a way, and ``rfa_rsv_wake_*`` with
+the bank and set of a released set reservation. ``rqt_epoch_active[e]`` is
 high while a tracker that sampled epoch e is allocated. ``rqt_read_active`` is
 high while any read tracker is allocated. A read that got Retry or park
 re-enters on ``rqt_rpl`` with its own tracker in the id field, which is how a
@@ -1292,7 +1306,7 @@ and the info is the ERR_INFO value. For an unexpected message the info holds
 the source socket in place of the port. ``aeg_hom`` reports a SnpRsp,
 SnpData, CompAck or WbData for a home tracker or blocked-line entry that is
 not waiting for it, and ``aeg_rqt`` a CompData or WbGo for a requester
-tracker that is not waiting for it. The message is dropped and no tracker
+tracker that is not waiting for it or that holds another line address. The message is dropped and no tracker
 changes. When several units report in one cycle, ``aeg_cfg`` captures the
 link's first, then the home's, then the requester's.
 
