@@ -33,6 +33,7 @@ module aeg_rfa (
     output wire [3:0] rfa_qry_type_p2,
     output wire [41:0] rfa_qry_addr_p2,
     input wire [7:0] rqt_pin_mask_p2,
+    input wire [7:0] rqt_learn_mask_p2,
     input wire rqt_line_busy_p2,
     input wire rqt_region_busy_p2,
     input wire biv_slot_hit_p2,
@@ -45,6 +46,9 @@ module aeg_rfa (
     input wire [1:0] rqt_wake_bank,
     input wire [7:0] rqt_wake_set,
     input wire biv_slot_freed,
+    output wire rfa_rsv_wake_valid,
+    output wire [1:0] rfa_rsv_wake_bank,
+    output wire [7:0] rfa_rsv_wake_set,
 
     // p3 next state
     output wire [66:0] rfa_p3_op,
@@ -169,6 +173,8 @@ module aeg_rfa (
   reg [AEG_WAYS-1:0] way_pres_p3;
   reg [AEG_WAYS*AEG_WAYS-1:0] way_ahead_p3;
   reg [AEG_WAYS-1:0] pin_p3;
+  reg [AEG_WAYS-1:0] learn_p3;
+  reg [AEG_WAYS-1:0] unknown_hit_p3;
   reg line_busy_p3;
   reg region_busy_p3;
   reg slot_hit_p3;
@@ -244,11 +250,24 @@ module aeg_rfa (
   wire [AEG_BANK_W-1:0] bank_p0 = op_p0[OP_BANK_LSB+:AEG_BANK_W];
   wire [AEG_SET_W-1:0] set_p0 = op_p0[OP_SET_LSB+:AEG_SET_W];
 
-  // wake events per stage
-  wire wake_set_p0 = rqt_wake_valid && (rqt_wake_bank == bank_p0) && (rqt_wake_set == set_p0);
-  wire wake_set_p1 = rqt_wake_valid && (rqt_wake_bank == bank_p1) && (rqt_wake_set == set_p1);
-  wire wake_set_p2 = rqt_wake_valid && (rqt_wake_bank == bank_p2) && (rqt_wake_set == set_p2);
-  wire wake_set_p3 = rqt_wake_valid && (rqt_wake_bank == bank_p3) && (rqt_wake_set == set_p3);
+  // wake events per stage, a retirement or a reservation release
+  wire rsv_wake_valid_q;
+  wire [AEG_BANK_W+AEG_SET_W-1:0] rsv_wake_bankset_q;
+  wire [AEG_BANK_W-1:0] rsv_wake_bank = rsv_wake_bankset_q[AEG_BANK_W-1:0];
+  wire [AEG_SET_W-1:0] rsv_wake_set = rsv_wake_bankset_q[AEG_BANK_W+:AEG_SET_W];
+
+  wire wake_set_p0 = (rqt_wake_valid && (rqt_wake_bank == bank_p0) && (rqt_wake_set == set_p0)) ||
+      (rsv_wake_valid_q && (rsv_wake_bank == bank_p0) && (rsv_wake_set == set_p0));
+  wire wake_set_p1 = (rqt_wake_valid && (rqt_wake_bank == bank_p1) && (rqt_wake_set == set_p1)) ||
+      (rsv_wake_valid_q && (rsv_wake_bank == bank_p1) && (rsv_wake_set == set_p1));
+  wire wake_set_p2 = (rqt_wake_valid && (rqt_wake_bank == bank_p2) && (rqt_wake_set == set_p2)) ||
+      (rsv_wake_valid_q && (rsv_wake_bank == bank_p2) && (rsv_wake_set == set_p2));
+  wire wake_set_p3 = (rqt_wake_valid && (rqt_wake_bank == bank_p3) && (rqt_wake_set == set_p3)) ||
+      (rsv_wake_valid_q && (rsv_wake_bank == bank_p3) && (rsv_wake_set == set_p3));
+
+  assign rfa_rsv_wake_valid = rsv_wake_valid_q;
+  assign rfa_rsv_wake_bank  = rsv_wake_bank;
+  assign rfa_rsv_wake_set   = rsv_wake_set;
 
   // banks, write buffers and forwarding
   wire [AEG_ROW_W-1:0] bank_rdata[0:AEG_BANKS-1];
@@ -430,11 +449,24 @@ module aeg_rfa (
   wire [AEG_WAYS-1:0] res_way_mask = {{(AEG_WAYS - 1) {1'b0}}, 1'b1} << rfa_res_way;
   wire [AEG_WAYS-1:0] pin_merged_p2 = rqt_pin_mask_p2 |
       ((res_looked_up && res_same_set_p2) ? res_way_mask : {AEG_WAYS{1'b0}});
+  wire res_learned = res_looked_up && (!rfa_res_hit || (rfa_res_rstate == AEG_RS_UNK));
+  wire [AEG_WAYS-1:0] learn_merged_p2 = rqt_learn_mask_p2 |
+      ((res_learned && res_same_set_p2) ? res_way_mask : {AEG_WAYS{1'b0}});
   wire line_busy_merged_p2 = rqt_line_busy_p2 || (res_looked_up && (rfa_res_addr == addr_p2));
   wire res_vic_match_p2 = rfa_res_valid && rfa_res_vic_valid && (rfa_res_vic_region == region_p2);
   wire slot_hit_merged_p2 = !sweep_p2 && (biv_slot_hit_p2 || res_vic_match_p2);
   wire [AEG_BIV_W-1:0] slot_idx_merged_p2 = biv_slot_hit_p2 ? biv_slot_idx_p2 : rfa_res_vic_slot;
   wire [AEG_LINES-1:0] slot_pres_merged_p2 = biv_slot_hit_p2 ? biv_slot_pres_p2 : rfa_res_vic_pres;
+
+  // hit ways still Unknown, for the learning wait in p3
+  reg [AEG_WAYS-1:0] unknown_hit_p2;
+
+  always @(*) begin
+    for (w = 0; w < AEG_WAYS; w = w + 1) begin
+      unknown_hit_p2[w] = hit_merged_p2[w] &&
+          (row_merged_p2[w*AEG_ENT_W+AEG_ENT_ST_LSB+:AEG_RST_W] == AEG_RS_UNK);
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -445,6 +477,8 @@ module aeg_rfa (
       way_pres_p3 <= {AEG_WAYS{1'b0}};
       way_ahead_p3 <= {(AEG_WAYS * AEG_WAYS) {1'b0}};
       pin_p3 <= {AEG_WAYS{1'b0}};
+      learn_p3 <= {AEG_WAYS{1'b0}};
+      unknown_hit_p3 <= {AEG_WAYS{1'b0}};
       line_busy_p3 <= 1'b0;
       region_busy_p3 <= 1'b0;
       slot_hit_p3 <= 1'b0;
@@ -464,6 +498,8 @@ module aeg_rfa (
         way_pres_p3 <= way_pres_p2;
         way_ahead_p3 <= way_ahead_p2;
         pin_p3 <= pin_merged_p2;
+        learn_p3 <= learn_merged_p2;
+        unknown_hit_p3 <= unknown_hit_p2;
         line_busy_p3 <= line_busy_merged_p2;
         region_busy_p3 <= rqt_region_busy_p2;
         slot_hit_p3 <= slot_hit_merged_p2;
@@ -519,8 +555,13 @@ module aeg_rfa (
       .bankset_p3({set_p3, bank_p3}),
       .retry_pinned_p3(retry_pinned_p3),
       .served_p3(!retry_p3 && !park_p3),
-      .swp_pinned_p3(swp_pinned_p3)
+      .swp_pinned_p3(swp_pinned_p3),
+      .wake_valid_q(rsv_wake_valid_q),
+      .wake_bankset_q(rsv_wake_bankset_q)
   );
+
+  // a filtered read that hits an Unknown entry waits for the tracker that is learning it
+  wire learn_wait_p3 = read_p3 && filter_en_p3 && (|(unknown_hit_p3 & learn_p3));
 
   // p3 victim choice
   wire [AEG_WAYS-1:0] alloc_p3;
@@ -533,6 +574,7 @@ module aeg_rfa (
       .hit(|hit_p3),
       .slot_hit(slot_hit_p3),
       .block(block_p3),
+      .learn_wait(learn_wait_p3),
       .way_mask(way_mask_p3),
       .pin_mask(pin_p3),
       .way_valid(way_valid_p3),
@@ -567,8 +609,8 @@ module aeg_rfa (
   // p3 next state in aeg_rse
   assign rfa_p3_op = op_p3;
   assign rfa_p3_row = row_p3;
-  // a parked or refused read changes nothing
-  assign rfa_p3_hit = (park_p3 || block_p3) ? {AEG_WAYS{1'b0}} : hit_p3;
+  // a parked, refused or waiting read changes nothing
+  assign rfa_p3_hit = (park_p3 || block_p3 || learn_wait_p3) ? {AEG_WAYS{1'b0}} : hit_p3;
   assign rfa_p3_alloc = alloc_p3;
   assign rfa_p3_filter_en = filter_en_p3;
   assign rfa_p3_members = members_p3;

@@ -3,6 +3,7 @@ module aeg_rfa_repl (
     input wire hit,
     input wire slot_hit,
     input wire block,
+    input wire learn_wait,
     input wire [7:0] way_mask,
     input wire [7:0] pin_mask,
     input wire [7:0] way_valid,
@@ -77,6 +78,8 @@ module aeg_rfa_repl (
         retry = 1'b1;
       end else if (slot_hit) begin
         park = 1'b1;
+      end else if (hit && learn_wait) begin
+        retry = 1'b1;
       end else if (!hit) begin
         if (!(|candidates) || (read_vic_pres && !slot_free)) begin
           retry = 1'b1;

@@ -18,7 +18,11 @@ module aeg_rfa_rsv (
     input wire [9:0] bankset_p3,
     input wire retry_pinned_p3,
     input wire served_p3,
-    input wire swp_pinned_p3
+    input wire swp_pinned_p3,
+
+    // release of a reservation, a wake event for its set
+    output reg wake_valid_q,
+    output reg [9:0] wake_bankset_q
 );
 
   `include "aeg_defs.vh"
@@ -95,6 +99,18 @@ module aeg_rfa_rsv (
         if (take_mask[e]) begin
           rsv_sweep_q[e] <= take_swp;
         end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wake_valid_q   <= 1'b0;
+      wake_bankset_q <= {KEY_W{1'b0}};
+    end else begin
+      wake_valid_q <= |release_mask;
+      if (|release_mask) begin
+        wake_bankset_q <= bankset_p3;
       end
     end
   end

@@ -40,7 +40,10 @@ module aeg_rfa_sva (
     input logic [7:0] alloc_p3,
     input logic [7:0] rfa_p3_hit,
     input logic [3:0] rsv_valid_q,
-    input logic [9:0] rsv_key_q[0:3]
+    input logic [9:0] rsv_key_q[0:3],
+    input logic learn_wait_p3,
+    input logic rsv_wake_valid_q,
+    input logic [9:0] rsv_wake_bankset_q
 );
 
   `include "aeg_defs.vh"
@@ -158,6 +161,30 @@ module aeg_rfa_sva (
     end
   endgenerate
 
+  // a read waiting for the learning lookup gets Retry and changes nothing
+  a_learn_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (valid_p3 && learn_wait_p3) |-> (retry_p3 && (alloc_p3 == 8'd0) && (rfa_p3_hit == 8'd0)));
+
+  // every release wakes its set, which then holds no reservation
+  function automatic logic rsv_has(input logic [3:0] valid, input logic [9:0] key[0:3],
+                                   input logic [9:0] bankset);
+    rsv_has = 1'b0;
+    for (int i = 0; i < 4; i++) begin
+      if (valid[i] && (key[i] == bankset)) begin
+        rsv_has = 1'b1;
+      end
+    end
+  endfunction
+
+  a_rsv_release_wakes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((|($past(rsv_valid_q) & ~rsv_valid_q))) |-> rsv_wake_valid_q);
+
+  a_rsv_wake_gone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsv_wake_valid_q |-> !rsv_has(rsv_valid_q, rsv_key_q, rsv_wake_bankset_q));
+
   a_sset_self :
   assert property (@(posedge clk) disable iff (!rst_n) valid_p3 |-> !rse_sset[socket_id]);
 
@@ -202,5 +229,8 @@ bind aeg_rfa aeg_rfa_sva u_sva (
     .alloc_p3(alloc_p3),
     .rfa_p3_hit(rfa_p3_hit),
     .rsv_valid_q(u_rsv.rsv_valid_q),
-    .rsv_key_q(u_rsv.rsv_key_q)
+    .rsv_key_q(u_rsv.rsv_key_q),
+    .learn_wait_p3(learn_wait_p3),
+    .rsv_wake_valid_q(rsv_wake_valid_q),
+    .rsv_wake_bankset_q(rsv_wake_bankset_q)
 );
