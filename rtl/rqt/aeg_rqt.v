@@ -45,6 +45,7 @@ module aeg_rqt (
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [41:0] rfa_qry_addr_p2,
     output wire [7:0] rqt_pin_mask_p2,
+    output wire [7:0] rqt_learn_mask_p2,
     output wire rqt_line_busy_p2,
     output wire rqt_region_busy_p2,
 
@@ -53,6 +54,9 @@ module aeg_rqt (
     output wire [1:0] rqt_wake_bank,
     output wire [7:0] rqt_wake_set,
     input wire biv_slot_freed,
+    input wire rfa_rsv_wake_valid,
+    input wire [1:0] rfa_rsv_wake_bank,
+    input wire [7:0] rfa_rsv_wake_set,
 
     // filter results
     input wire rfa_res_valid,
@@ -164,6 +168,7 @@ module aeg_rqt (
   wire [N*2-1:0] trk_home;
   wire [N-1:0] trk_fresh;
   wire [N-1:0] trk_looked;
+  wire [N-1:0] trk_learn;
   wire [N*AEG_WAY_W-1:0] trk_way;
   wire [N*SOCKS-1:0] trk_sset;
   wire [N*SOCKS-1:0] trk_mpres;
@@ -342,10 +347,12 @@ module aeg_rqt (
   // line and region searches
   wire [N-1:0] res_region;
   wire [N-1:0] wake_set_hit;
+  wire [N-1:0] rsv_wake_set_hit;
   wire [N-1:0] wbq_line;
 
   wire wake_valid_q;
   wire [BANKSET_W-1:0] wake_bankset_q;
+  wire [BANKSET_W-1:0] rsv_wake_bankset = {rfa_rsv_wake_set, rfa_rsv_wake_bank};
 
   aeg_rqt_cam #(
       .N(N),
@@ -358,6 +365,7 @@ module aeg_rqt (
       .trk_addr(trk_addr),
       .trk_vld(trk_vld),
       .trk_looked(trk_looked),
+      .trk_learn(trk_learn),
       .trk_way(trk_way),
       .fresh_rd_addr(fresh_rd_addr_q),
       .fresh_wb_addr(fresh_wb_addr_q),
@@ -368,6 +376,7 @@ module aeg_rqt (
       .qry_valid(rfa_qry_valid_p2),
       .qry_addr(rfa_qry_addr_p2),
       .pin_mask(rqt_pin_mask_p2),
+      .learn_mask(rqt_learn_mask_p2),
       .line_busy(rqt_line_busy_p2),
       .region_busy(rqt_region_busy_p2),
       .res_region_addr(rfa_res_addr[LINE_W-1:REGION_LSB]),
@@ -375,6 +384,9 @@ module aeg_rqt (
       .wake_valid(wake_valid_q),
       .wake_bankset(wake_bankset_q),
       .wake_set_hit(wake_set_hit),
+      .rsv_wake_valid(rfa_rsv_wake_valid),
+      .rsv_wake_bankset(rsv_wake_bankset),
+      .rsv_wake_set_hit(rsv_wake_set_hit),
       .wbq_addr(snp_wbq_addr),
       .wbq_line(wbq_line)
   );
@@ -421,7 +433,8 @@ module aeg_rqt (
   // park wake-ups
   wire tick;
   wire res_wake_now = rfa_res_wake || biv_slot_freed ||
-      (wake_valid_q && (wake_bankset_q == rfa_res_addr[REGION_LSB+:BANKSET_W]));
+      (wake_valid_q && (wake_bankset_q == rfa_res_addr[REGION_LSB+:BANKSET_W])) ||
+      (rfa_rsv_wake_valid && (rsv_wake_bankset == rfa_res_addr[REGION_LSB+:BANKSET_W]));
 
 
   // completions and writeback grants
@@ -801,7 +814,7 @@ module aeg_rqt (
           .res_offered(res_offered),
           .tick(tick),
           .slot_freed(biv_slot_freed),
-          .wake_hit(wake_set_hit[i]),
+          .wake_hit(wake_set_hit[i] || rsv_wake_set_hit[i]),
           .send_load(send_load[i]),
           .send_fire(send_fire_oh[i]),
           .cd_keep(cd_keep[i]),
@@ -845,6 +858,7 @@ module aeg_rqt (
           .home_q(trk_home[i*2+:2]),
           .fresh_q(trk_fresh[i]),
           .looked_q(trk_looked[i]),
+          .learn_q(trk_learn[i]),
           .way_q(trk_way[i*AEG_WAY_W+:AEG_WAY_W]),
           .sset_q(trk_sset[i*SOCKS+:SOCKS]),
           .mpres_q(trk_mpres[i*SOCKS+:SOCKS]),

@@ -9,6 +9,7 @@ module aeg_rqt_cam #(
     input wire [N*LINE_W-1:0] trk_addr,
     input wire [N-1:0] trk_vld,
     input wire [N-1:0] trk_looked,
+    input wire [N-1:0] trk_learn,
     input wire [N*WAY_W-1:0] trk_way,
 
     // line searches of new trackers
@@ -23,6 +24,7 @@ module aeg_rqt_cam #(
     input wire qry_valid,
     input wire [LINE_W-1:0] qry_addr,
     output wire [WAYS-1:0] pin_mask,
+    output wire [WAYS-1:0] learn_mask,
     output wire line_busy,
     output wire region_busy,
 
@@ -32,6 +34,9 @@ module aeg_rqt_cam #(
     input wire wake_valid,
     input wire [BANKSET_W-1:0] wake_bankset,
     output wire [N-1:0] wake_set_hit,
+    input wire rsv_wake_valid,
+    input wire [BANKSET_W-1:0] rsv_wake_bankset,
+    output wire [N-1:0] rsv_wake_set_hit,
     input wire [LINE_W-1:0] wbq_addr,
     output wire [N-1:0] wbq_line
 );
@@ -52,12 +57,15 @@ module aeg_rqt_cam #(
       assign qry_line[i] = qry_region[i] && (addr[REGION_LSB-1:0] == qry_addr[REGION_LSB-1:0]);
       assign qry_set[i] = (addr[REGION_LSB+:BANKSET_W] == qry_addr[REGION_LSB+:BANKSET_W]);
       assign wake_set_hit[i] = wake_valid && (addr[REGION_LSB+:BANKSET_W] == wake_bankset);
+      assign rsv_wake_set_hit[i] = rsv_wake_valid &&
+          (addr[REGION_LSB+:BANKSET_W] == rsv_wake_bankset);
       assign wbq_line[i] = (addr == wbq_addr);
     end
   endgenerate
 
-  // pinned ways of the p2 set
+  // pinned ways of the p2 set, and those whose tracker is learning the entry
   wire [N-1:0] pinned = trk_vld & trk_looked & qry_set;
+  wire [N-1:0] learning = pinned & trk_learn;
 
   genvar w;
   generate
@@ -67,6 +75,7 @@ module aeg_rqt_cam #(
         assign on_way[i] = (trk_way[i*WAY_W+:WAY_W] == w);
       end
       assign pin_mask[w] = qry_valid && |(pinned & on_way);
+      assign learn_mask[w] = qry_valid && |(learning & on_way);
     end
   endgenerate
 

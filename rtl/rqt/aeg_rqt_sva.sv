@@ -66,7 +66,9 @@ module aeg_rqt_sva (
     input wire [2:0] room_q,
     input wire [2:0] room_now,
     input wire fixpend_any_q,
-    input wire [95:0] in_fixpend
+    input wire [95:0] in_fixpend,
+    input wire [7:0] rqt_pin_mask_p2,
+    input wire [7:0] rqt_learn_mask_p2
 );
 
   localparam N = 96;
@@ -215,6 +217,11 @@ module aeg_rqt_sva (
 
   a_line_once_in_pipe :
   assert property (@(posedge clk) disable iff (!rst_n) !line_twice);
+
+  // a learning way is a pinned way
+  a_learn_pinned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rqt_learn_mask_p2 & ~rqt_pin_mask_p2) == 8'd0);
 
 endmodule
 

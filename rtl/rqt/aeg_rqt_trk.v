@@ -96,6 +96,7 @@ module aeg_rqt_trk #(
     output reg [1:0] home_q,
     output reg fresh_q,
     output reg looked_q,
+    output reg learn_q,
     output reg [WAY_W-1:0] way_q,
     output reg [SOCKS-1:0] sset_q,
     output reg [SOCKS-1:0] mpres_q,
@@ -139,7 +140,6 @@ module aeg_rqt_trk #(
   localparam [SOCKS-1:0] NO_SOCKS = {SOCKS{1'b0}};
 
   reg [4:0] st_q;
-  reg learn_q;
   reg [SOCKS-1:0] rshr_q;
   reg [SOCKS-1:0] obs_q;
   reg [SOCKS-1:0] late_q;
