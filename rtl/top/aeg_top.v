@@ -121,6 +121,7 @@ module aeg_top (
   wire [AEG_OPT_W-1:0] rfa_qry_type_p2;
   wire [AEG_LINE_W-1:0] rfa_qry_addr_p2;
   wire [AEG_WAYS-1:0] rqt_pin_mask_p2;
+  wire [AEG_WAYS-1:0] rqt_learn_mask_p2;
   wire rqt_line_busy_p2;
   wire rqt_region_busy_p2;
   wire biv_slot_hit_p2;
@@ -133,6 +134,9 @@ module aeg_top (
   wire [AEG_BANK_W-1:0] rqt_wake_bank;
   wire [AEG_SET_W-1:0] rqt_wake_set;
   wire biv_slot_freed;
+  wire rfa_rsv_wake_valid;
+  wire [AEG_BANK_W-1:0] rfa_rsv_wake_bank;
+  wire [AEG_SET_W-1:0] rfa_rsv_wake_set;
 
   // p3 next state
   wire [AEG_OP_W-1:0] rfa_p3_op;
@@ -374,6 +378,7 @@ module aeg_top (
       .rfa_qry_type_p2(rfa_qry_type_p2),
       .rfa_qry_addr_p2(rfa_qry_addr_p2),
       .rqt_pin_mask_p2(rqt_pin_mask_p2),
+      .rqt_learn_mask_p2(rqt_learn_mask_p2),
       .rqt_line_busy_p2(rqt_line_busy_p2),
       .rqt_region_busy_p2(rqt_region_busy_p2),
       .biv_slot_hit_p2(biv_slot_hit_p2),
@@ -383,6 +388,9 @@ module aeg_top (
       .rqt_wake_valid(rqt_wake_valid),
       .rqt_wake_bank(rqt_wake_bank),
       .rqt_wake_set(rqt_wake_set),
+      .rfa_rsv_wake_valid(rfa_rsv_wake_valid),
+      .rfa_rsv_wake_bank(rfa_rsv_wake_bank),
+      .rfa_rsv_wake_set(rfa_rsv_wake_set),
       .biv_slot_freed(biv_slot_freed),
       .rfa_p3_op(rfa_p3_op),
       .rfa_p3_row(rfa_p3_row),
@@ -484,11 +492,15 @@ module aeg_top (
       .rfa_qry_type_p2(rfa_qry_type_p2),
       .rfa_qry_addr_p2(rfa_qry_addr_p2),
       .rqt_pin_mask_p2(rqt_pin_mask_p2),
+      .rqt_learn_mask_p2(rqt_learn_mask_p2),
       .rqt_line_busy_p2(rqt_line_busy_p2),
       .rqt_region_busy_p2(rqt_region_busy_p2),
       .rqt_wake_valid(rqt_wake_valid),
       .rqt_wake_bank(rqt_wake_bank),
       .rqt_wake_set(rqt_wake_set),
+      .rfa_rsv_wake_valid(rfa_rsv_wake_valid),
+      .rfa_rsv_wake_bank(rfa_rsv_wake_bank),
+      .rfa_rsv_wake_set(rfa_rsv_wake_set),
       .biv_slot_freed(biv_slot_freed),
       .rfa_res_valid(rfa_res_valid),
       .rfa_res_type(rfa_res_type),
