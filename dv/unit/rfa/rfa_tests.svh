@@ -8,15 +8,26 @@
   endfunction
 
   // allocate 8 regions in one set, region i with lines[i] lines, and return their ways
+  // the later lines are read in broadcast mode, so they do not wait for the first read
   task automatic fill_set(int bank, int set, int base_tag, int lines[8], output int way[8]);
     res_t r;
+    logic filter_en;
     for (int i = 0; i < 8; i++) begin
-      for (int l = 0; l < lines[i]; l++) begin
+      rd(A(base_tag + i, set, bank, 0), r);
+      expect_(!r.retry && !r.park, $sformatf("fill read tag %0d line 0 not placed", base_tag + i));
+      way[i] = r.way;
+    end
+    filter_en = cfg_filter_en;
+    cfg_filter_en <= 1'b0;
+    wait_cycles(2);
+    for (int i = 0; i < 8; i++) begin
+      for (int l = 1; l < lines[i]; l++) begin
         rd(A(base_tag + i, set, bank, l), r);
         expect_(!r.retry && !r.park, $sformatf("fill read tag %0d line %0d not placed", base_tag + i, l));
-        if (l == 0) way[i] = r.way;
       end
     end
+    cfg_filter_en <= filter_en;
+    wait_cycles(2);
     for (int i = 0; i < 8; i++)
       for (int j = 0; j < i; j++) expect_(way[i] != way[j], "fill placed two regions in one way");
   endtask
@@ -84,6 +95,8 @@
     rd(A(5, 3, 1, 3), r);
     expect_(!r.hit && !r.retry && !r.park && r.sset == OTHERS && r.rstate == AEG_RS_INV, "miss allocates");
     w0 = r.way;
+    retire_all();
+    settle();
     rd(A(5, 3, 1, 9), r, 1);
     expect_(r.hit && r.way == w0 && r.rstate == AEG_RS_UNK && r.sset == OTHERS, "second line hits Unknown");
     retire_all();
@@ -122,6 +135,8 @@
     res_t r;
     wait_init();
     rd(A(1, 5, 0, 0), r);
+    retire_all();
+    settle();
     rd(A(1, 5, 0, 1), r);
     expect_(r.hit && r.rstate == AEG_RS_UNK && r.sset == OTHERS, "Unknown snoops every other member");
     merge(A(1, 5, 0, 0), OTHERS, 4'b0100, 4'b0000, r);
@@ -203,6 +218,8 @@
     int k;
     wait_init();
     rd(A(6, 9, 0, 1), r);
+    retire_all();
+    settle();
     rd(A(6, 9, 0, 2), r);
     retire_all();
     settle();
@@ -532,6 +549,8 @@
     settle();
     do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(1, 120, 2, 1), 11), r);
     expect_(!r.retry && r.way == 0 && r.vic_valid, "second holder served");
+    retire_line(A(1, 120, 2, 1));
+    settle();
     do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(1, 120, 2, 2), 22), r);
     expect_(r.hit, "hits pass once the holder is served");
     retire_all();
@@ -545,6 +564,8 @@
     end
     do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(1, 133, 0, 1), 60), r);
     expect_(r.retry && !r.hit, "fourth reserved set refuses hits");
+    retire_line(A(1, 134, 0, 0));
+    settle();
     do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(1, 134, 0, 1), 61), r);
     expect_(r.hit, "fifth set has no reservation");
     retire_all();
@@ -746,6 +767,119 @@
     expect_(distinct == 2, $sformatf("12 replacements with two tied ways took ways%s", order));
   endtask
 
+  // a filtered read of an Unknown entry waits while the tracker that found it
+  // Unknown, or allocated it, is outstanding
+  task automatic t_learn_wait();
+    res_t r;
+    int s[2];
+    int w0;
+    wait_init();
+    do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(5, 3, 1, 3), 1), r);
+    expect_(!r.hit && !r.retry, "first read allocates");
+    w0 = r.way;
+    do_op(CH_REQ, mk_op(AEG_OP_RD_OWN, A(5, 3, 1, 9), 2), r);
+    expect_(r.retry && !r.hit && !r.park && !r.vic_valid && r.rstate == AEG_RS_UNK,
+            "read of the entry being learned waits");
+    do_op(CH_RPL, mk_op(AEG_OP_RD_OWN, A(5, 3, 1, 9), 2), r);
+    expect_(r.retry && !r.hit, "re-entry waits again");
+
+    // the wait takes no reservation and sets no presence bit, and snoops go on
+    do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(6, 3, 1, 0), 3), r);
+    expect_(!r.retry && !r.hit, "another region of the set allocates");
+    snoop(A(5, 3, 1, 9), 0, 0, r);
+    expect_(r.hit && !r.line_pres && r.region_pres, "waiting read set no presence bit");
+
+    // broadcast mode never waits
+    cfg_filter_en <= 1'b0;
+    wait_cycles(2);
+    do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(5, 3, 1, 10), 4), r);
+    expect_(r.hit && r.way == w0 && r.sset == OTHERS, "broadcast read hits");
+    cfg_filter_en <= 1'b1;
+    wait_cycles(2);
+
+    // once the learners retire a read hits Unknown, and learns in turn
+    retire_all();
+    settle();
+    do_op(CH_REQ, mk_op(AEG_OP_RD_OWN, A(5, 3, 1, 9), 2), r);
+    expect_(r.hit && r.way == w0 && r.rstate == AEG_RS_UNK && r.sset == OTHERS, "read hits after the retirement");
+    do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(5, 3, 1, 11), 5), r);
+    expect_(r.retry && !r.hit, "a hit on Unknown makes a learner too");
+
+    // the merge ends the wait while its tracker is still outstanding
+    merge(A(5, 3, 1, 9), OTHERS, 4'b0100, 4'b0000, r);
+    do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(5, 3, 1, 11), 5), r);
+    expect_(r.hit && r.rstate == AEG_RS_SHD && r.sset == 4'b0100, "Shared entry needs no wait");
+    retire_all();
+    settle();
+
+    // a read two cycles behind the allocation sees it on the result bus
+    s[0] = push(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(7, 3, 1, 0), 6));
+    s[1] = push(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(7, 3, 1, 1), 7), s[0]);
+    wait_seq(s[0]);
+    wait_seq(s[1]);
+    expect_(res(s[1]).acc == res(s[0]).acc + 2, "second read two cycles behind the first");
+    expect_(!res(s[0]).hit && !res(s[0]).retry, "first read allocates");
+    expect_(res(s[1]).retry && !res(s[1]).hit, "read behind the allocation waits");
+
+    // and one two cycles behind a hit on Unknown
+    retire_all();
+    settle();
+    s[0] = push(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(7, 3, 1, 2), 8));
+    s[1] = push(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(7, 3, 1, 3), 9), s[0]);
+    wait_seq(s[0]);
+    wait_seq(s[1]);
+    expect_(res(s[1]).acc == res(s[0]).acc + 2, "second hit two cycles behind the first");
+    expect_(res(s[0]).hit && res(s[0]).rstate == AEG_RS_UNK, "first read hits Unknown");
+    expect_(res(s[1]).retry && !res(s[1]).hit, "read behind the Unknown hit waits");
+    retire_all();
+    settle();
+    if (n_learn_wait == 0) fail("vacuous", "no learning wait checked");
+  endtask
+
+  // a released reservation wakes its set, and ops of the set in flight see it
+  task automatic t_rsv_wake();
+    res_t r;
+    int s[2];
+    wait_init();
+    cfg_way_mask <= 8'h01;
+    wait_cycles(2);
+    do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(1, 120, 2, 0), 10), r);
+    expect_(!r.retry && r.way == 0, "hot region in the only active way");
+    do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(2, 120, 2, 0), 20), r);
+    expect_(r.retry, "waiter reserves the set");
+    do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(1, 120, 2, 1), 11), r);
+    expect_(r.retry && !r.hit, "other read refused");
+    expect_(rsv_wake_cyc.size() == 0, "no release wake before the holder is served");
+    retire_all();
+    settle();
+
+    // the holder allocates, and a read right behind it is in flight at the release
+    s[0] = push(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(2, 120, 2, 0), 20));
+    s[1] = push(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(3, 120, 2, 0), 30), s[0]);
+    wait_seq(s[0]);
+    wait_seq(s[1]);
+    expect_(!res(s[0]).retry && res(s[0]).way == 0, "holder allocates");
+    expect_(res(s[1]).acc == res(s[0]).acc + 2, "next read two cycles behind the holder");
+    expect_(rsv_wake_cyc.size() == 1, $sformatf("one release wake, got %0d", rsv_wake_cyc.size()));
+    if (rsv_wake_cyc.size() > 0)
+      expect_(rsv_wake_cyc[0] == res(s[0]).acc + 4 && rsv_wake_key[0] == {8'd120, 2'd2},
+              "release wake of the set in the holder's result cycle");
+    expect_(res(s[1]).retry && res(s[1]).wake, "read in flight at the release gets Retry with wake");
+
+    // the new holder is served once the pin goes, and its release wakes too
+    retire_all();
+    for (int k = 0; k < 4; k++) free_slot(k);
+    settle();
+    do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(3, 120, 2, 0), 30), r);
+    expect_(!r.retry && r.way == 0, "second holder allocates");
+    expect_(rsv_wake_cyc.size() == 2, "second release wake");
+    retire_all();
+    for (int k = 0; k < 4; k++) free_slot(k);
+    settle();
+    cfg_way_mask <= 8'hFF;
+    wait_cycles(2);
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "init": t_init();
@@ -765,6 +899,8 @@
       "tie_break": t_tie_break();
       "reserve": t_reserve();
       "reserve_sweep": t_reserve_sweep();
+      "learn_wait": t_learn_wait();
+      "rsv_wake": t_rsv_wake();
       "random_starve": t_random_starve(30000);
       "random": begin
         gap_pct = 25;

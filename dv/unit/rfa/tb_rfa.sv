@@ -41,6 +41,7 @@ module tb_rfa;
   logic [3:0] rfa_qry_type_p2;
   logic [41:0] rfa_qry_addr_p2;
   logic [7:0] rqt_pin_mask_p2;
+  logic [7:0] rqt_learn_mask_p2;
   logic rqt_line_busy_p2;
   logic rqt_region_busy_p2;
   logic biv_slot_hit_p2;
@@ -52,6 +53,9 @@ module tb_rfa;
   logic [1:0] rqt_wake_bank;
   logic [7:0] rqt_wake_set;
   logic biv_slot_freed;
+  logic rfa_rsv_wake_valid;
+  logic [1:0] rfa_rsv_wake_bank;
+  logic [7:0] rfa_rsv_wake_set;
 
   logic [66:0] rfa_p3_op;
   logic [767:0] rfa_p3_row;
@@ -124,6 +128,7 @@ module tb_rfa;
       .rfa_qry_type_p2(rfa_qry_type_p2),
       .rfa_qry_addr_p2(rfa_qry_addr_p2),
       .rqt_pin_mask_p2(rqt_pin_mask_p2),
+      .rqt_learn_mask_p2(rqt_learn_mask_p2),
       .rqt_line_busy_p2(rqt_line_busy_p2),
       .rqt_region_busy_p2(rqt_region_busy_p2),
       .biv_slot_hit_p2(biv_slot_hit_p2),
@@ -134,6 +139,9 @@ module tb_rfa;
       .rqt_wake_bank(rqt_wake_bank),
       .rqt_wake_set(rqt_wake_set),
       .biv_slot_freed(biv_slot_freed),
+      .rfa_rsv_wake_valid(rfa_rsv_wake_valid),
+      .rfa_rsv_wake_bank(rfa_rsv_wake_bank),
+      .rfa_rsv_wake_set(rfa_rsv_wake_set),
       .rfa_p3_op(rfa_p3_op),
       .rfa_p3_row(rfa_p3_row),
       .rfa_p3_hit(rfa_p3_hit),
@@ -233,6 +241,7 @@ module tb_rfa;
     bit cancelled;
     bit p2_seen;
     logic [7:0] pin;
+    logic [7:0] learn;
     bit line_busy;
     bit region_busy;
     bit slot_hit;
@@ -276,6 +285,8 @@ module tb_rfa;
     logic valid;
     logic [41:0] line;
     logic [2:0] way;
+    logic learn;
+    logic merging;
   } trk_t;
 
   typedef struct packed {
@@ -392,6 +403,14 @@ module tb_rfa;
   int n_rows_checked;
   int n_starve_max;
   int n_region_pres_alt;
+  int n_learn_wait;
+  int n_rsv_wake;
+
+  // release wake the model expects in this cycle
+  bit rsv_wake_exp;
+  logic [9:0] rsv_wake_exp_key;
+  longint rsv_wake_cyc[$];
+  logic [9:0] rsv_wake_key[$];
 
   function automatic void fail(string kind, string msg);
     errors++;
@@ -439,6 +458,7 @@ module tb_rfa;
   always_comb begin
     logic [41:0] qa;
     rqt_pin_mask_p2 = '0;
+    rqt_learn_mask_p2 = '0;
     rqt_line_busy_p2 = 1'b0;
     rqt_region_busy_p2 = 1'b0;
     biv_slot_hit_p2 = 1'b0;
@@ -449,6 +469,9 @@ module tb_rfa;
       for (int k = 0; k < TRK_N; k++) begin
         if (trk_view[k].valid) begin
           if (trk_view[k].line[15:6] == qa[15:6]) rqt_pin_mask_p2[trk_view[k].way] = 1'b1;
+          // the result on the bus is left out here, the filter must add it
+          if (trk_view[k].line[15:6] == qa[15:6] && trk_view[k].learn)
+            rqt_learn_mask_p2[trk_view[k].way] = 1'b1;
           if (trk_view[k].line == qa) rqt_line_busy_p2 = 1'b1;
           if (trk_view[k].line[41:6] == qa[41:6]) rqt_region_busy_p2 = 1'b1;
         end
@@ -508,6 +531,7 @@ module tb_rfa;
     entry_t e;
     int h;
     bit refused;
+    bit waiting;
     logic [1:0] b;
     logic [7:0] s;
     logic [5:0] li;
@@ -521,6 +545,9 @@ module tb_rfa;
     e = (h >= 0) ? filt[b][s][h] : '0;
     tag = $sformatf("seq=%0d type=%0d addr=%h acc=%0d", r.seq, r.typ, r.addr, r.t_acc);
     refused = is_read(r.typ) && rsv_refuses(set_key(r.addr), r.id);
+    // a filtered read that hits an Unknown entry while its learning tracker is outstanding
+    waiting = is_read(r.typ) && !refused && h >= 0 && r.filter_en && e.st == AEG_RS_UNK &&
+        r.learn[h];
 
     a.done = 1;
     a.cancelled = 0;
@@ -562,9 +589,10 @@ module tb_rfa;
       fail("p2.query", $sformatf("%s no p2 search seen for the op", tag));
 
     if (!is_sweep(r.typ)) begin
-      chk(rfa_res_hit == (h >= 0 && !refused), "res.hit",
-          $sformatf("%s got hit %0d exp %0d (refused %0d)", tag, rfa_res_hit, h >= 0 && !refused, refused));
-      if (h >= 0 && !refused)
+      chk(rfa_res_hit == (h >= 0 && !refused && !waiting), "res.hit",
+          $sformatf("%s got hit %0d exp %0d (refused %0d waiting %0d)", tag, rfa_res_hit,
+                    h >= 0 && !refused && !waiting, refused, waiting));
+      if (h >= 0 && !refused && !waiting)
         chk(rfa_res_way == 3'(h), "res.way", $sformatf("%s got way %0d exp %0d", tag, rfa_res_way, h));
       chk(rfa_res_rstate == ((h >= 0) ? e.st : AEG_RS_INV), "res.rstate",
           $sformatf("%s got rstate %0d exp %0d", tag, rfa_res_rstate, (h >= 0) ? e.st : AEG_RS_INV));
@@ -585,7 +613,7 @@ module tb_rfa;
       chk(!rfa_res_swp_pinned, "res.swp_pinned", $sformatf("%s swp_pinned on a non-sweep", tag));
 
     case (1'b1)
-      is_read(r.typ): check_read(r, h, e, tag, refused);
+      is_read(r.typ): check_read(r, h, e, tag, refused, waiting);
       is_evict(r.typ): begin
         n_evict++;
         if (h >= 0) filt[b][s][h].pres[li] = 1'b0;
@@ -620,12 +648,14 @@ module tb_rfa;
       r.typ == AEG_OP_MERGE: begin
         n_mrg++;
         if (h >= 0) filt[b][s][h] = merge_entry(filt[b][s][h], self, r.mset, r.mpres, r.mobs);
+        if (starve_mode && trk[r.id].valid && trk[r.id].merging) trk_end[r.id] = cyc;
       end
       default: check_sweep(r, tag);
     endcase
   endfunction
 
-  function automatic void check_read(op_rec_t r, int h, entry_t e, string tag, bit refused);
+  function automatic void check_read(op_rec_t r, int h, entry_t e, string tag, bit refused,
+                                     bit waiting);
     logic [1:0] b;
     logic [7:0] s;
     logic [5:0] li;
@@ -649,6 +679,16 @@ module tb_rfa;
       return;
     end
 
+    if (waiting) begin
+      n_learn_wait++;
+      chk(rfa_res_retry && !rfa_res_park_slot, "read.learn_wait",
+          $sformatf("%s hit Unknown way %0d while learning (mask %b), got retry %0d park %0d", tag, h,
+                    r.learn, rfa_res_retry, rfa_res_park_slot));
+      chk(!rfa_res_vic_valid, "read.learn_wait", $sformatf("%s waiting read moved a victim", tag));
+      note_wait(r, 0);
+      return;
+    end
+
     if (h >= 0) begin
       n_rd_hit++;
       chk(!rfa_res_retry && !rfa_res_park_slot, "read.hit", $sformatf("%s hit with retry or park", tag));
@@ -658,7 +698,7 @@ module tb_rfa;
                     hit_sset(e, self, r.filter_en, r.members), e.st, e.shr));
       n_sset++;
       filt[b][s][h].pres[li] = 1'b1;
-      add_tracker(r.addr, 3'(h));
+      add_tracker(r.addr, 3'(h), e.st == AEG_RS_UNK);
       note_served(r);
       return;
     end
@@ -738,7 +778,7 @@ module tb_rfa;
       filt[b][s][w].st = AEG_RS_UNK;
       filt[b][s][w].tag = la_tag(r.addr);
       filt[b][s][w].pres[li] = 1'b1;
-      add_tracker(r.addr, 3'(w));
+      add_tracker(r.addr, 3'(w), 1'b1);
       note_served(r);
     end
   endfunction
@@ -755,6 +795,8 @@ module tb_rfa;
     longint held;
     rsv_release(key);
     n_rsv_release++;
+    rsv_wake_exp = 1;
+    rsv_wake_exp_key = key;
     if (rsv_since.exists(int'(key))) begin
       held = cyc - rsv_since[int'(key)];
       if (held > rsv_hold_max) rsv_hold_max = held;
@@ -867,12 +909,17 @@ module tb_rfa;
     end
   endfunction
 
-  function automatic void add_tracker(logic [41:0] line, logic [2:0] way);
+  function automatic void add_tracker(logic [41:0] line, logic [2:0] way, bit learn);
+    // the op two behind this one sees the new tracker only through the result bus
+    if (inflight.exists(cyc - 2) && learn && inflight[cyc - 2].addr[15:6] == line[15:6])
+      inflight[cyc - 2].learn[way] = 1'b1;
     for (int k = 0; k < TRK_N; k++) begin
       if (!trk[k].valid) begin
         trk[k].valid = 1'b1;
         trk[k].line = line;
         trk[k].way = way;
+        trk[k].learn = learn;
+        trk[k].merging = 1'b0;
         trk_end[k] = auto_retire ? cyc + urange(trk_life_min, trk_life_max) : -1;
         return;
       end
@@ -908,7 +955,8 @@ module tb_rfa;
     if (!rst_n) begin
       if (in_reset && (rfa_mrg_ready || rfa_snp_op_ready || rfa_req_op_ready || rfa_rpl_ready || rfa_swp_ready))
         fail("reset", "ready high in reset");
-      if (in_reset && (rfa_res_valid || rfa_init_done)) fail("reset", "result or init_done high in reset");
+      if (in_reset && (rfa_res_valid || rfa_init_done || rfa_rsv_wake_valid))
+        fail("reset", "result, release wake or init_done high in reset");
       in_reset = 1;
       init_seen = 0;
       foreach (ch_valid[c]) begin
@@ -970,6 +1018,7 @@ module tb_rfa;
                                      rfa_qry_addr_p2, rfa_qry_type_p2, r.addr, r.typ));
         r.p2_seen = 1;
         r.pin = rqt_pin_mask_p2;
+        r.learn = rqt_learn_mask_p2;
         r.line_busy = rqt_line_busy_p2;
         r.region_busy = rqt_region_busy_p2;
         r.slot_hit = biv_slot_hit_p2;
@@ -1011,6 +1060,7 @@ module tb_rfa;
     end
 
     // result bus
+    rsv_wake_exp = 0;
     if (rfa_res_valid) begin
       if (!inflight.exists(cyc - 4)) fail("res.timing", $sformatf("result with no op accepted 4 cycles before (addr %h)", rfa_res_addr));
       else if (inflight[cyc - 4].cancelled) fail("res.cancel", $sformatf("seq=%0d cancelled op has a result", inflight[cyc - 4].seq));
@@ -1024,6 +1074,23 @@ module tb_rfa;
         res_log[inflight[cyc - 4].seq].cancelled = 1;
       end
       inflight.delete(cyc - 4);
+    end
+
+    // a released reservation wakes its set in the result cycle of the op that released it
+    if (rfa_rsv_wake_valid) begin
+      n_rsv_wake++;
+      rsv_wake_cyc.push_back(cyc);
+      rsv_wake_key.push_back({rfa_rsv_wake_set, rfa_rsv_wake_bank});
+      ev_cyc.push_back(cyc);
+      ev_txt.push_back($sformatf("release(%h)", {rfa_rsv_wake_set, rfa_rsv_wake_bank}));
+    end
+    if (rfa_rsv_wake_valid != rsv_wake_exp ||
+        (rsv_wake_exp && {rfa_rsv_wake_set, rfa_rsv_wake_bank} != rsv_wake_exp_key))
+      fail("rsv_wake", $sformatf("release wake %0d set %h, model %0d set %h", rfa_rsv_wake_valid,
+                                 {rfa_rsv_wake_set, rfa_rsv_wake_bank}, rsv_wake_exp, rsv_wake_exp_key));
+    if (rsv_wake_exp) begin
+      for (longint t = cyc - 3; t < cyc; t++)
+        if (inflight.exists(t) && inflight[t].addr[15:6] == rsv_wake_exp_key) inflight[t].wake = 1;
     end
 
     // handshakes
@@ -1059,7 +1126,8 @@ module tb_rfa;
       r.way_mask = cfg_way_mask;
       r.members = cfg_members;
       r.epoch = cfg_epoch;
-      r.wake = biv_slot_freed || (rqt_wake_valid && {rqt_wake_set, rqt_wake_bank} == op[19:10]);
+      r.wake = biv_slot_freed || (rqt_wake_valid && {rqt_wake_set, rqt_wake_bank} == op[19:10]) ||
+          (rsv_wake_exp && rsv_wake_exp_key == op[19:10]);
       inflight[cyc] = r;
       res_log[r.seq].acc = cyc;
       last_acc_cyc = cyc;
@@ -1084,6 +1152,18 @@ module tb_rfa;
     if (wake_drive) trk[wake_trk].valid = 1'b0;
     if (freed_drive) slot[freed_slot_drive].valid = 1'b0;
     for (int k = 0; k < 4; k++) free_mask_q[k] <= !slot[k].valid;
+
+    // a learning tracker of the starvation test merges before it retires, as
+    // the requester does, so its entry leaves Unknown
+    if (starve_mode) begin
+      for (int k = 0; k < TRK_N; k++) begin
+        if (trk[k].valid && trk[k].learn && !trk[k].merging && trk_end[k] >= 0 && trk_end[k] <= cyc + 1) begin
+          trk[k].merging = 1'b1;
+          trk_end[k] = -1;
+          void'(push(CH_MRG, mk_op(AEG_OP_MERGE, trk[k].line, k)));
+        end
+      end
+    end
 
     // next cycle: one retirement pulse and one slot release at most
     wake_drive = 0;
@@ -1124,7 +1204,8 @@ module tb_rfa;
       park_t keep[$];
       foreach (parked[i]) begin
         if (cyc >= parked[i].due || biv_slot_freed ||
-            (!parked[i].slot && rqt_wake_valid && {rqt_wake_set, rqt_wake_bank} == parked[i].key))
+            (!parked[i].slot && rqt_wake_valid && {rqt_wake_set, rqt_wake_bank} == parked[i].key) ||
+            (!parked[i].slot && rsv_wake_exp && rsv_wake_exp_key == parked[i].key))
           void'(push(CH_RPL, parked[i].op));
         else keep.push_back(parked[i]);
       end
@@ -1494,8 +1575,9 @@ module tb_rfa;
     $display("counts results=%0d reads_hit=%0d allocs=%0d retries=%0d parks=%0d victims=%0d dropped=%0d snoops=%0d merges=%0d evictions=%0d sweeps=%0d ssets=%0d wakes=%0d cancels=%0d same_set_blocks=%0d max_wait=%0d rows=%0d region_pres_after=%0d cycles=%0d",
              n_res, n_rd_hit, n_rd_alloc, n_retry, n_park, n_vic, n_drop, n_snp, n_mrg, n_evict, n_swp, n_sset, n_wake,
              n_cancel, n_same_set_block, n_starve_max, n_rows_checked, n_region_pres_alt, cyc);
-    $display("reservations taken=%0d released=%0d refused_reads=%0d longest_hold=%0d longest_read_wait=%0d (tag %0d)",
-             n_rsv_take, n_rsv_release, n_refused, rsv_hold_max, read_wait_max, read_wait_tag);
+    $display("reservations taken=%0d released=%0d release_wakes=%0d refused_reads=%0d learn_waits=%0d longest_hold=%0d longest_read_wait=%0d (tag %0d)",
+             n_rsv_take, n_rsv_release, n_rsv_wake, n_refused, n_learn_wait, rsv_hold_max, read_wait_max,
+             read_wait_tag);
     if (errors == 0) $display("PASS %s seed=%0d results=%0d rows=%0d", test_name, seed, n_res, n_rows_checked);
     else begin
       foreach (err_kind[k]) $display("  %s: %0d", k, err_kind[k]);
