@@ -66,7 +66,17 @@ for an empty skid register and the link's ready stays off the picks.
 A read retires at its merge result, or at the CompAck handshake when no merge
 is needed, and pulses ``rqt_wake_*`` in the next cycle. A parked read
 re-enters after 128 to 256 cycles from a shared tick when no wake event
-arrives. A mark and a CompData in the same cycle drop the completion and
+arrives. A parked read of the set named by ``rfa_rsv_wake_*`` re-enters as for
+a retirement. The CAM compares every tracker's set with that pulse in a
+second comparator, because a retirement and a release of different sets can
+come in the same cycle. A release in the result cycle of a read that gets
+Retry also sends it back at once, as a retirement of its set does.
+
+Each read tracker keeps a learn bit, set at its lookup result when the read
+allocated or hit an Unknown entry. The same bit makes the tracker issue a
+merge. ``rqt_learn_mask_p2`` is the pinned-way search with that bit added to
+each tracker's term, so it comes from registered state and adds one gate
+level to the pin search. A mark and a CompData in the same cycle drop the completion and
 replay the request. The writeback search also finds a tracker after WbGo if
 its data has not been given, and the WbData is then sent cancelled.
 
@@ -140,6 +150,37 @@ of the same set change its entry, and those are two cycles apart. Takes and
 releases are written at the end of P3, and a take uses the lowest entry that
 is free in P3, so it sees a take by the op one cycle ahead. The table adds a
 few compares of registered values to P2 and P3.
+
+A release is registered and pulses ``rfa_rsv_wake_*`` in the result cycle of
+the op that released it. The pulse is compared with the set of every op in P0
+to P3, as ``rqt_wake_*`` is, and sets ``rfa_res_wake`` for those ops.
+
+The learning wait is split over P2 and P3. In P2 the learn mask from
+``aeg_rqt`` is merged with the op on the result bus (a read that allocated or
+hit an Unknown entry in the same set adds its way), and each hit way is marked
+when the merged row holds it as Unknown. Both are registered. In P3 a read in
+filtered mode waits when a marked way is also in the learn mask, which is an
+AND-OR of eight bits and the mode. The replacement logic ranks the wait after
+the reservation refusal and the slot park, and turns it into Retry with no
+hit, no allocation and no reservation.
+
+.. list-table:: Filter op outcome of a read in P3, in order of precedence
+   :header-rows: 1
+
+   * - Condition
+     - Outcome
+   * - Set reserved for another holder
+     - Retry
+   * - Region held by a back-invalidation slot
+     - park
+   * - Filtered mode, hit on an Unknown way in the learn mask
+     - Retry, no reservation taken
+   * - Hit
+     - hit, presence bit set
+   * - Miss with no candidate way, or a victim with lines and no free slot
+     - Retry, reservation taken when no candidate way is left
+   * - Miss
+     - allocation
 
 Home serializer (aeg_hom)
 -------------------------

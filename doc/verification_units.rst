@@ -60,18 +60,22 @@ cycles, holding valid and the record until ready. An op on ``rqt_req_op`` can
 be killed with ``rqt_cancel_p1`` in the cycle after its acceptance.
 
 The tracker model records a read tracker from every read result that hit or
-allocated, with its line and way, and retires it after a random time with a
-pulse on ``rqt_wake_*``. The slot model takes every victim reported on the
+allocated, with its line, its way and whether it allocated or found the entry
+Unknown, and retires it after a random time with a pulse on ``rqt_wake_*``.
+In ``random_starve`` a tracker that allocated or found Unknown first sends a
+merge and retires at its result, as the requester does. The slot model takes every victim reported on the
 result bus into the named slot and frees it after a random time with a pulse
 on ``biv_slot_freed``. The P2 searches are answered from the registered state of
 these two models together with the result on the bus in the same cycle, which
-carries the op that left P3 one cycle earlier. ``biv_free_mask`` is the
+carries the op that left P3 one cycle earlier. ``rqt_learn_mask_p2`` leaves
+out the op on the bus, which the filter must add itself, and the model adds
+it to the learn mask of the op two behind. ``biv_free_mask`` is the
 registered set of free slots.
 
 In the random tests a read that gets Retry or park re-enters on ``rqt_rpl``
 with the same record, as the requester does: at once when its result has the
 wake flag, otherwise at a retirement in its set (not for a park), at a slot
-release, or after 128 to 256 cycles. Waiting reads are dropped at the end of
+release or reservation release, or after 128 to 256 cycles. Waiting reads are dropped at the end of
 the traffic, except in ``random_starve``, which gives every outstanding read
 its own id and waits for all of them to be served.
 
@@ -116,12 +120,19 @@ free slots that the bench showed in P3. The model then applies the op.
      - A read of a set reserved for another tracker or for the sweep gets
        Retry, no hit and no victim, and changes nothing. The model takes and
        releases reservations by the rules of the specification, four at most
+   * - Learning wait
+     - A read in filtered mode that hits an Unknown entry whose way is in the
+       learn mask gets Retry, no hit and no victim, changes nothing and takes
+       no reservation
+   * - Release wake
+     - ``rfa_rsv_wake_*`` pulses with the bank and set in the result cycle of
+       every op that releases a reservation, and in no other cycle
    * - Snoops
      - ``line_pres`` and ``region_pres``, sharer recording, Private to Shared
        and the SnpInv presence rule with ``rqt_line_busy_p2``
    * - Wake
-     - Set when a retirement of the op's set or any slot release happened in
-       the cycles from P0 to P3 of the op
+     - Set when a retirement or a reservation release of the op's set, or any
+       slot release, happened in the cycles from P0 to P3 of the op
    * - Sweeps
      - Departure clears the sharer bit. Way and flush sweeps evict, drop or
        report pinned entries.
@@ -197,6 +208,14 @@ Tests
    * - ``reserve_sweep``
      - A way sweep that meets a pinned entry reserves the set, reads are
        refused until the revisit removes the entry
+   * - ``learn_wait``
+     - Reads of an entry allocated or found Unknown by an outstanding tracker
+       wait, also two cycles behind the learning read, while another region
+       of the set allocates and snoops go on. Broadcast mode, a retirement and
+       a merge to Shared end the wait
+   * - ``rsv_wake``
+     - A holder's allocation releases its reservation with one wake of the
+       set, and a read two cycles behind it gets Retry with the wake flag
    * - ``random_starve``
      - Hot regions of one set read by many trackers that live 100 to 400
        cycles, with reads of new regions of the set, first with one active
