@@ -101,8 +101,8 @@ team's tools, and which step each one runs, are listed in
 | Target | Specification | Measured | Make target |
 |---|---|---|---|
 | Local Private miss, `llc_req` handshake to `mem_req` valid | at most 6 cycles | 6 cycles | `make latency` |
-| Lookups per clock, 70% requests and 30% snoops, four sockets | at least 0.85 | 0.978 (seed 1) | `make throughput` |
-| Filtered snoops as a share of broadcast snoops, packet workload | at most 15% | missed, 15.97% (seed 1) | `make snoop_ratio` |
+| Lookups per clock, 70% requests and 30% snoops, four sockets | at least 0.85 | 0.973 (seed 1) | `make throughput` |
+| Filtered snoops as a share of broadcast snoops, packet workload | at most 15% | 9.79% (seed 1) | `make snoop_ratio` |
 | Longest acceptance stop at a mode change | at most 32 cycles | missed, 144 cycles (seed 1) | `make mode_stop` |
 | Clock, ASAP7 slow corner | 600 MHz (1,667 ps) | missed, worst setup slack -191.9 ps after synthesis | `make synth` |
 
@@ -135,10 +135,6 @@ The last `make synth` run gave a total negative slack of -93,710 ps over
   register). Figures move between runs of unchanged logic: `aeg_biv` gave
   +38.3 ps in one run and -102.1 ps in the next, and the total negative
   slack -35,702 ps and -93,710 ps.
-- The snoop-ratio target is missed: filtered mode sends 15.97% of the
-  broadcast snoops. The 256 KB rings are still being read for the first time
-  after the 20,000-request warmup, and every read of a new region before the
-  merge of its first read snoops all three other sockets.
 - The mode-change target is missed: a filter enable stops `llc_req` for up to
   144 cycles and the way-mask reduction that follows it for 90, while every
   read tracker is busy with the load of the broadcast epoch. The stop is the
@@ -146,9 +142,10 @@ The last `make synth` run gave a total negative slack of -93,710 ps over
   rate of the workload (40% of cycles) is a choice of the test, because the
   specification gives none.
 - Set reservations bound the wait of the read or sweep that holds a set's
-  reservation, not of the other reads of that set, which re-enter on the
-  256-cycle limit. In `rfa/random_starve`, where new regions keep arriving in
-  a set with one active way, a read waited up to 9,417 cycles (seeds 1 to 5).
+  reservation, not of the other reads of that set, which re-enter at each
+  release and compete again. In `rfa/random_starve`, where new regions keep
+  arriving in a set with one active way, a read waited up to 7,346 cycles
+  (`make run BENCH=rfa T=random_starve` with seeds 1 to 5).
   When all four reservations are in use a waiting read takes none, and a
   holder whose victim has lines has no bound while no slot is free.
 - `REQ_EN` resets to 1, so a socket that is reset alone accepts reads before
