@@ -1526,6 +1526,7 @@ module tb_top;
   `include "tb_tests_perf.svh"
   `include "tb_tests_system.svh"
   `include "tb_tests_mutants.svh"
+  `include "tb_tests_learn.svh"
 
   // end of test
   int latency = -1;
@@ -1645,6 +1646,10 @@ module tb_top;
       "snoop_then_read": test_snoop_then_read();
       "wb_meets_binv": test_wb_meets_binv();
       "snoop_burst_wb": test_snoop_burst_wb();
+      "learn_burst_2s": test_learn_burst(2);
+      "learn_burst_4s": test_learn_burst(4);
+      "learn_rd_own": test_learn_rd_own();
+      "unexpected_line": test_unexpected_line();
       default: error($sformatf("unknown test %s", test_name));
     endcase
 

@@ -1,0 +1,270 @@
+  // learning wait, and the requester's line check of CompData and WbGo
+
+  localparam bit [1:0] RS_UNK = 2'd1;
+
+  int learn_checks = 0;
+
+  // tracker of the latest request of each line leaving a requester
+  int req_rid[SOCKS][line_t];
+  longint req_at[SOCKS][line_t];
+
+  for (genvar s = 0; s < SOCKS; s++) begin : g_learn_mon
+    always @(posedge sock_clk[s]) begin
+      if (!sock_rst_n[s]) begin
+        req_rid[s].delete();
+        req_at[s].delete();
+      end else if (g_sock[s].u_bridge.u_rqt.rqt_req_valid && g_sock[s].u_bridge.u_rqt.lnk_req_ready) begin
+        logic [79:0] msg;
+        msg = g_sock[s].u_bridge.u_rqt.rqt_req_msg;
+        req_rid[s][msg[46:5]] = int'(msg[53:47]);
+        req_at[s][msg[46:5]] = cycle;
+      end
+    end
+  end
+
+  // reads of one region by one requester, as serialized at the home
+  task automatic expect_learned(int s, region_t region, longint from, int lines, bit [3:0] first_set,
+                                bit [3:0] later_set, string what);
+    int reads;
+    int with_first;
+    int with_later;
+    int messages;
+    reads = 0;
+    with_first = 0;
+    with_later = 0;
+    messages = 0;
+    foreach (ev_log[i]) begin
+      if (ev_log[i].kind != EV_SER || ev_log[i].sock != s || ev_log[i].cycle < from) continue;
+      if (region_of(ev_log[i].addr) != region) continue;
+      reads++;
+      messages += $countones(ev_log[i].sset);
+      if (ev_log[i].sset == first_set) with_first++;
+      else if (ev_log[i].sset == later_set) with_later++;
+      else
+        error($sformatf("%s: s%0d read of line=%h snooped %b, expected %b or %b", what, s,
+                        ev_log[i].addr, ev_log[i].sset, first_set, later_set));
+    end
+    learn_checks++;
+    if (reads != lines)
+      error($sformatf("%s: %0d serializations of s%0d in region %h, expected %0d", what, reads, s,
+                      region, lines));
+    else if (first_set == later_set && with_first != lines)
+      error($sformatf("%s: %0d of %0d reads snooped %b", what, with_first, lines, first_set));
+    else if (first_set != later_set && (with_first != 1 || with_later != lines - 1))
+      error($sformatf("%s: %0d reads snooped %b and %0d snooped %b, expected 1 and %0d", what,
+                      with_first, first_set, with_later, later_set, lines - 1));
+    if (trace) $display("%s: region %h reads=%0d snoop messages=%0d", what, region, reads, messages);
+  endtask
+
+  // one socket reads many lines of one region back to back
+  task automatic learn_burst(int s, region_t region, int lines, bit own, output longint start);
+    start = cycle;
+    for (int j = 0; j < lines; j++) push_read(s, line_at(region, (5 * j + 2) % 64), own && j % 3 == 1);
+    for (int j = 0; j < lines; j++) wait_filled(s, line_at(region, (5 * j + 2) % 64), start);
+    drain("burst");
+  endtask
+
+  // sharer bit of socket h in the entries of socket s
+  function automatic int sharer_bit(int s, int h);
+    return 1 << port_to(s, h);
+  endfunction
+
+  task automatic test_learn_burst(int count);
+    region_t region;
+    longint start;
+    int holder;
+    int last;
+    setup_system(count);
+    ev_on = 1;
+    last = count - 1;
+
+    // region no other socket holds, homed at the reader
+    region = region_at(0, 820);
+    learn_burst(0, region, 12, 0, start);
+    expect_learned(0, region, start, 12, others(0), 4'b0000, "new region at s0");
+    expect_entry(0, line_at(region, 2), RS_PRV, 0);
+    region = region_at(last, 821);
+    learn_burst(last, region, 12, 1, start);
+    expect_learned(last, region, start, 12, others(last), 4'b0000, "new region at the last socket");
+    expect_entry(last, line_at(region, 2), RS_PRV, 0);
+
+    // another socket holds a line of the region first
+    holder = (count == 2) ? 1 : 2;
+    region = region_at(0, 822);
+    read_line(holder, line_at(region, 63), 0, GRANT_E);
+    drain("holder");
+    learn_burst(0, region, 12, 0, start);
+    expect_learned(0, region, start, 12, others(0), 4'(1 << holder), "region with a holder");
+    expect_entry(0, line_at(region, 2), RS_SHD, sharer_bit(0, holder));
+    if (state_of(holder, line_at(region, 63)) == ST_I) error("the holder lost its line to the burst");
+
+    // broadcast mode never waits
+    apply_all(count, 8'hff, 0, 0);
+    region = region_at(0, 823);
+    learn_burst(0, region, 12, 0, start);
+    expect_learned(0, region, start, 12, others(0), others(0), "broadcast mode");
+
+    // filtered again: a fresh region learns once more
+    apply_all(count, 8'hff, 1, 0);
+    region = region_at(0, 824);
+    learn_burst(0, region, 12, 1, start);
+    expect_learned(0, region, start, 12, others(0), 4'b0000, "filtered mode again");
+
+    check_memory(1);
+    flush_all();
+    check_memory(0);
+    test_counts = $sformatf("learn_checks=%0d ", learn_checks);
+    require(learn_checks == 5, "bursts");
+  endtask
+
+  // a second read of a new region while the first one's fill is held
+  task automatic test_learn_rd_own();
+    int count;
+    count = 3;
+    setup_system(count);
+    ev_on = 1;
+    for (int t = 0; t < 4; t++) begin
+      region_t region;
+      line_t x;
+      line_t y;
+      longint start;
+      entry_t entry;
+      bit first_own;
+      bit second_own;
+      first_own = t == 1 || t == 3;
+      second_own = t != 2;
+      region = region_at(t % count, 850 + t);
+      x = line_at(region, 10 + t);
+      y = line_at(region, 40 + t);
+
+      // the first read allocates the entry and stays open
+      rsp_ready_pct = 0;
+      start = cycle;
+      push_read(0, x, first_own);
+      while (count_events(EV_SER, 0, x, -1, start) == 0 && cycle - start < 5000) @(posedge sock_clk[0]);
+      expect_sset(x, 0, others(0), $sformatf("trial %0d: read of a new region", t));
+
+      // the second read finds the entry Unknown and must wait, over several re-entries
+      push_read(0, y, second_own);
+      while (count_events(EV_LLC_REQ, 0, y, -1, start) == 0 && cycle - start < 5000)
+        @(posedge sock_clk[0]);
+      wait_cycles(1200);
+      learn_checks++;
+      if (count_events(EV_SER, 0, y, -1, start) != 0 || (req_at[0].exists(y) && req_at[0][y] >= start))
+        error($sformatf("trial %0d: read of line=%h left the requester while the entry was learning", t, y));
+      entry = entry_of(0, x);
+      if (!entry.found || entry.state != RS_UNK || entry.pres != 64'(1) << x[5:0])
+        error($sformatf("trial %0d: entry of region %h found=%0d state=%0d pres=%h while learning, expected Unknown with line %0d alone",
+                        t, region, entry.found, entry.state, entry.pres, x[5:0]));
+
+      // once the first read retires, the waiting one is sent with the learned set
+      rsp_ready_pct = 70;
+      wait_filled(0, x, start);
+      wait_filled(0, y, start);
+      drain($sformatf("trial %0d", t));
+      expect_learned(0, region, start, 2, others(0), 4'b0000, $sformatf("trial %0d", t));
+      if (second_own && state_of(0, y) != ST_E)
+        error($sformatf("trial %0d: RdOwn of line=%h ends in %s", t, y, st_name(state_of(0, y))));
+      expect_entry(0, y, RS_PRV, 0);
+    end
+    check_memory(1);
+    flush_all();
+    check_memory(0);
+    test_counts = $sformatf("learn_checks=%0d ", learn_checks);
+    require(learn_checks == 8, "waiting reads");
+  endtask
+
+  // a CompData or WbGo that names a busy tracker of another line
+
+  task automatic stray_for_tracker(logic [3:0] opc, line_t own_line, line_t other, int port,
+                                   longint from, string what);
+    logic [79:0] slots[$];
+    logic [255:0] flits[$];
+    longint start;
+    int rid;
+    int src;
+    start = cycle;
+    while (!(req_at[0].exists(own_line) && req_at[0][own_line] >= from) && cycle - start < 5000)
+      @(posedge sock_clk[0]);
+    if (!req_at[0].exists(own_line) || req_at[0][own_line] < from) begin
+      error($sformatf("%s: request of line=%h never left s0", what, own_line));
+      return;
+    end
+    rid = req_rid[0][own_line];
+    src = peer_of(0, port);
+    apb_write(0, REG_IRQ_EN, 32'h4);
+    apb_write(0, ADDR_ERR_STATUS, 32'hf);
+    slots.push_back(slot_msg(opc, other, rid, 21 + port, 0, (opc == OPC_COMP_DATA) ? 2'd2 : 2'd0, 0));
+    header_with(slots, flits);
+    inject_wait(0, port, flits);
+    expect_errors(0, 4'b0100, $sformatf("%s: tracker %0d", what, rid));
+    reg_expect(0, ADDR_ERR_INFO, 32'hffff_ffff, unexpected_info(src, opc, other),
+               $sformatf("%s: ERR_INFO", what));
+    expect_irq(0, 1, what);
+
+    // cleared, so an error at the tracker's own completion shows
+    apb_write(0, ADDR_ERR_STATUS, 32'hf);
+    expect_irq(0, 0, $sformatf("%s, cleared", what));
+    system_checks++;
+  endtask
+
+  task automatic test_unexpected_line();
+    int count;
+    count = 3;
+    setup_system(count);
+    ev_on = 1;
+    llc_capacity = 128;
+    steady_links(300);
+    for (int t = 0; t < 4; t++) begin
+      region_t region;
+      line_t x;
+      line_t y;
+      longint start;
+      int port;
+      string what;
+      port = (t < 2) ? 1 : 0;
+      region = region_at(2, 870 + t);
+      x = line_at(region, 4 + t);
+      y = line_at(region_at(2, 880 + t), 4 + t);
+      if (t % 2 == 0) begin
+        what = $sformatf("trial %0d: CompData of line=%h for the tracker of line=%h", t, y, x);
+        start = cycle;
+        push_read(0, x, t == 2);
+        stray_for_tracker(OPC_COMP_DATA, x, y, port, start, what);
+        if (count_events(EV_FILL, 0, x, -1, start) != 0 || state_of(0, y) != ST_I)
+          error($sformatf("%s: a fill was delivered for the stray", what));
+        wait_filled(0, x, start);
+        drain(what);
+        if (count_events(EV_SER, 0, x, -1, start) != 1 || count_events(EV_ACK, 0, x, -1, start) != 1)
+          error($sformatf("%s: line=%h serialized %0d times with %0d CompAck, expected one each", what,
+                          x, count_events(EV_SER, 0, x, -1, start), count_events(EV_ACK, 0, x, -1, start)));
+      end else begin
+        what = $sformatf("trial %0d: WbGo of line=%h for the writeback of line=%h", t, y, x);
+        read_line(0, x, 1, GRANT_E);
+        store_line(0, x);
+        drain("dirty line");
+        start = cycle;
+        cmd_q[0].push_back('{CMD_EVICT, x});
+        stray_for_tracker(OPC_WB_GO, x, y, port, start, what);
+        if (count_events(EV_WB_DATA, 0, x, -1, start) != 0 || count_events(EV_WB_DATA, 0, y, -1, start) != 0)
+          error($sformatf("%s: WbData sent on the stray", what));
+        drain(what);
+        if (count_events(EV_WB_DATA, 0, x, 0, start) != 1)
+          error($sformatf("%s: %0d WbData of line=%h, expected one not cancelled", what,
+                          count_events(EV_WB_DATA, 0, x, 0, start), x));
+        if (mem_read(x) !== gold(x)) error($sformatf("%s: memory of line=%h lost the writeback", what, x));
+      end
+      for (int s = 0; s < count; s++) expect_errors(s, 4'b0000, $sformatf("%s, after the completion", what));
+    end
+
+    // the lines named by the strays, read for real
+    steady_links(5);
+    for (int t = 0; t < 4; t++) read_line(0, line_at(region_at(2, 880 + t), 4 + t), 0, GRANT_E);
+    drain("after the strays");
+    for (int s = 0; s < count; s++) expect_errors(s, 4'b0000, "after the strays");
+    check_memory(1);
+    flush_all();
+    check_memory(0);
+    test_counts = $sformatf("stray_checks=%0d ", system_checks);
+    require(system_checks == 4, "strays for busy trackers");
+  endtask

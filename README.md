@@ -156,8 +156,12 @@ The last `make synth` run gave a total negative slack of -93,710 ps over
   specification assumes software holds them off.
 - The requester matches an unexpected CompData or WbGo by tracker number
   only, so a stray message for a busy tracker with another address is taken
-  as its own. The test of unexpected messages sends them to idle trackers
-  only.
+  as its own. `top/unexpected_line` fails on it and is a known failure.
+- The learning wait of the specification (a read that hits an Unknown entry
+  waits while the read that found it Unknown or allocated it is outstanding)
+  is not in the RTL. Every read of a burst through a new region snoops every
+  other socket, so `top/learn_burst_2s`, `top/learn_burst_4s` and
+  `top/learn_rd_own` are known failures.
 - The event counters for lookups, hits, allocations and victims are checked
   by `top/counters` against bounds and sums, not exact values.
 - A receive port unpacks one message per cycle, so a header flit with three
