@@ -155,3 +155,144 @@
     check_memory(1);
     test_counts = $sformatf("lookups=%0d register_checks=%0d ", sums[CNT_LOOKUP], reg_checks);
   endtask
+
+  // exact counts, worked out step by step from the counted events
+
+  longint cnt_expect[SOCKS][CNT_N];
+  bit cnt_entry[SOCKS][region_t];
+
+  function automatic string counter_name(int index);
+    string names[CNT_N] = '{"lookup", "hit", "miss", "alloc", "victim", "backinv", "writeback",
+                            "home_snoop", "unsnooped", "replay", "snoop_no_llc", "epoch", "sweep"};
+    return names[index];
+  endfunction
+
+  task automatic counters_exact(int count, string where);
+    for (int s = 0; s < count; s++) begin
+      longint values[CNT_N];
+      read_counters(s, values);
+      for (int i = 0; i < CNT_N; i++)
+        counter_equal(s, i, values[i], cnt_expect[s][i], $sformatf("%s, %s", where, counter_name(i)));
+    end
+  endtask
+
+  // one read on a quiet system: its own lookup, and a snoop lookup at every socket of its set
+  task automatic counted_read(int s, line_t addr, bit own, bit [3:0] sset);
+    region_t region;
+    region = region_of(addr);
+    cnt_expect[s][CNT_LOOKUP]++;
+    if (cnt_entry[s].exists(region)) begin
+      cnt_expect[s][CNT_HIT]++;
+    end else begin
+      cnt_expect[s][CNT_MISS]++;
+      cnt_expect[s][CNT_ALLOC]++;
+      cnt_entry[s][region] = 1;
+    end
+    if (sset == 4'd0) cnt_expect[s][CNT_UNSNOOPED]++;
+    cnt_expect[home_of(addr)][CNT_HOME_SNOOP] += $countones(sset);
+    for (int d = 0; d < sock_count; d++) begin
+      if (!sset[d]) continue;
+      cnt_expect[d][CNT_LOOKUP]++;
+      if (cnt_entry[d].exists(region)) cnt_expect[d][CNT_HIT]++;
+      else cnt_expect[d][CNT_MISS]++;
+      // at quiescence a presence bit is set exactly for a line the llc holds
+      if (state_of(d, addr) == ST_I) cnt_expect[d][CNT_SNOOP_NO_LLC]++;
+    end
+    read_line(s, addr, own, own ? GRANT_E : ANY);
+    expect_sset(addr, s, sset, $sformatf("counted read of line=%h", addr));
+    drain("counted read");
+  endtask
+
+  function automatic int lines_held_in(int s, region_t regions[$]);
+    int total;
+    total = 0;
+    foreach (regions[k]) foreach (held[s][a]) if (region_of(a) == regions[k]) total++;
+    return total;
+  endfunction
+
+  task automatic test_counters_exact();
+    int count;
+    region_t known[4];
+    region_t fresh[2];
+    region_t in_set[$];
+    longint departed_at;
+    int held_before;
+    count = 2;
+    setup_system(count);
+    snp_keep_pct = 100;
+    llc_capacity = 128;
+    foreach (cnt_expect[s, i]) cnt_expect[s][i] = 0;
+    counters_exact(count, "after reset");
+
+    // new regions in distinct sets, two homed at each socket
+    for (int r = 0; r < 4; r++) known[r] = region_at(r / 2, 900 + r);
+    for (int r = 0; r < 4; r++) counted_read(0, line_at(known[r], 0), r % 2, 4'b0010);
+    counters_exact(count, "new regions");
+
+    // re-reads of the Private regions
+    for (int r = 0; r < 4; r++) counted_read(0, line_at(known[r], 1), r == 1, 4'b0000);
+    counters_exact(count, "re-reads");
+
+    // a line held by the other socket, then lines it does not hold
+    counted_read(1, line_at(known[0], 0), 0, 4'b0001);
+    counted_read(1, line_at(known[0], 2), 0, 4'b0001);
+    counted_read(0, line_at(known[0], 3), 0, 4'b0010);
+    counters_exact(count, "shared region");
+
+    // evictions: one WbDirty, EvictClean of lines of two regions
+    counted_read(0, line_at(known[1], 4), 1, 4'b0000);
+    store_line(0, line_at(known[1], 4));
+    evict_line(0, line_at(known[1], 4));
+    evict_line(0, line_at(known[1], 1));
+    evict_line(0, line_at(known[2], 1));
+    drain("evictions");
+    cnt_expect[0][CNT_WRITEBACK]++;
+    counters_exact(count, "evictions");
+
+    // one set filled past its eight ways: an empty victim is dropped, then two with a line each move to slots
+    for (int k = 0; k < 11; k++) in_set.push_back(region_at(1, 920) + 36'(k << 10));
+    for (int k = 0; k < 8; k++) counted_read(0, line_at(in_set[k], k), 0, 4'b0010);
+    evict_line(0, line_at(in_set[3], 3));
+    drain("empty entry");
+    counters_exact(count, "eight ways");
+    held_before = backinv;
+    counted_read(0, line_at(in_set[8], 8), 0, 4'b0010);
+    if (backinv != held_before) error($sformatf("%0d BackInv for an entry with no line", backinv - held_before));
+    counters_exact(count, "empty victim");
+    for (int k = 9; k < 11; k++) begin
+      held_before = lines_held_in(0, in_set);
+      counted_read(0, line_at(in_set[k], k), 0, 4'b0010);
+      cnt_expect[0][CNT_VICTIM]++;
+      cnt_expect[0][CNT_BACKINV]++;
+      if (lines_held_in(0, in_set) != held_before)
+        error($sformatf("s0 holds %0d lines of the set after the victim of region %0d, expected %0d",
+                        lines_held_in(0, in_set), k, held_before));
+      counters_exact(count, $sformatf("victim at region %0d", k));
+    end
+    check_inclusion("victims");
+
+    // snoops of regions absent at socket 0, and a RdOwn of a line it holds
+    for (int r = 0; r < 2; r++) fresh[r] = region_at(r, 940 + r);
+    for (int r = 0; r < 2; r++) counted_read(1, line_at(fresh[r], 7), r, 4'b0001);
+    counted_read(1, line_at(known[2], 0), 1, 4'b0001);
+    if (state_of(0, line_at(known[2], 0)) != ST_I) error("RdOwn left the line at socket 0");
+    counters_exact(count, "snoops at socket 0");
+
+    // an APPLY that changes nothing flips the epoch and starts no sweep
+    apply_all(count, 8'hff, 1, 0);
+    for (int s = 0; s < count; s++) cnt_expect[s][CNT_EPOCH]++;
+    drain("apply");
+    counters_exact(count, "apply");
+
+    // socket 1 leaves: its flush moves every entry with lines to a slot
+    cnt_expect[1][CNT_SWEEP]++;
+    cnt_expect[1][CNT_VICTIM] += region_held[1].num();
+    cnt_expect[1][CNT_BACKINV] += held[1].num();
+    test_counts = $sformatf("flushed_regions=%0d flushed_lines=%0d ", region_held[1].num(), held[1].num());
+    leave_and_check(1, 40_000, departed_at);
+    drain("leave");
+    counters_exact(count, "leave");
+    check_memory(0);
+    test_counts = {test_counts, $sformatf("register_checks=%0d ", reg_checks)};
+    require(reg_checks > 13 * count * 10, "exact counters");
+  endtask

@@ -163,7 +163,8 @@ The last `make synth` run gave a total negative slack of -93,710 ps over
   other socket, so `top/learn_burst_2s`, `top/learn_burst_4s` and
   `top/learn_rd_own` are known failures.
 - The event counters for lookups, hits, allocations and victims are checked
-  by `top/counters` against bounds and sums, not exact values.
+  exactly only in the directed sequence of `top/counters_exact`, and against
+  bounds and sums under random traffic in `top/counters`.
 - A receive port unpacks one message per cycle, so a header flit with three
   messages holds the port for three cycles.
 - `make model` passes (seven configurations searched in full, eight of the
