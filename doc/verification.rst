@@ -904,6 +904,89 @@ transfer before the synchronized reset has ended, is stricter than the Clock
 and reset section of the interface specification, which lets a read complete
 in the first cycle after ``rst_n`` rises.
 
+Learning wait, line check and exact counter tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The learning-wait and line-check tests live in ``dv/tb/tb_tests_learn.svh``
+and ``counters_exact`` in ``dv/tb/tb_tests_counters.svh``, both included in
+``tb_top``. Snoop sets are taken at the home's serialization point and counted
+per requester and region. The tracker of a request is read from the
+``rqt_req`` channel of its requester.
+
+.. list-table:: Learning wait, line check and exact counter tests
+   :header-rows: 1
+
+   * - Test
+     - Sockets
+     - What it covers
+   * - ``learn_burst_2s``, ``learn_burst_4s``
+     - 2, 4
+     - Socket 0 and then the last socket read 12 lines of a new region homed
+       at themselves, back to back, every third read of the second burst a
+       RdOwn. Exactly one read of a burst must be serialized with every other
+       socket in its snoop set and the other eleven with an empty set, and the
+       entry must end Private. Socket 0 then reads 12 lines of a region whose
+       line 63 is held by another socket (1 with two sockets, 2 with four).
+       One read must snoop every other socket and eleven the holder alone, and
+       the entry must end Shared with the holder. In broadcast mode every read
+       of a burst must snoop every other socket, and after the filter is
+       enabled again a new region must learn once more. With two sockets the
+       holder is the only other socket, so that burst cannot tell the rule
+       from its absence.
+   * - ``learn_rd_own``
+     - 3
+     - Four trials, with the region homed at socket 0, 1, 2 and 0. Socket 0
+       reads line x of a new region with every fill held, and once x is
+       serialized it reads line y of the region, a RdOwn in three trials. For
+       1,200 cycles after y is accepted, several 256-cycle re-entries, y must
+       not leave the requester and the entry must stay Unknown with the
+       presence bit of x alone. Once the fills are let go, y must be
+       serialized once with an empty snoop set, a RdOwn must be granted E, and
+       the entry must end Private.
+   * - ``unexpected_line``
+     - 3
+     - Links at a fixed 300 cycles. Socket 0 has a read (two trials) or a
+       WbDirty (two trials) of a line x homed at socket 2 open. As soon as
+       its request has left, a CompData or WbGo that names its tracker with
+       another line y is injected from socket 2 or socket 1. It must set
+       ``ERR_STATUS.UNEXPECTED`` alone, with ``ERR_INFO`` holding the source
+       socket, the opcode, code 2 and the address bits of y, and raise
+       ``irq``, and no fill or WbData may follow it. After ``ERR_STATUS`` is
+       cleared, the tracker's own completion must fill x with the right value
+       and send one CompAck, or send one WbData that is not cancelled so that
+       memory holds the stored value, and no bridge may report an error.
+       Socket 0 then reads every y.
+   * - ``counters_exact``
+     - 2
+     - A directed sequence in which every read is drained before the next,
+       with all 13 counters of both bridges compared with exact values after
+       each step. The steps are listed below.
+
+The expected counts of ``counters_exact`` are summed from the counted events
+of the interface specification. A read adds a lookup at its socket, a hit
+when that socket has read the region before and a miss with an allocation
+otherwise, and an unsnooped request when its snoop set is empty. Each socket
+of the snoop set adds a home snoop at the home and a lookup at itself, a hit
+when it has an entry for the region, and is counted as answered without the
+LLC when its LLC does not hold the line. The LLC model keeps its line on
+every SnpShared, so presence bits match the lines it holds. The steps are:
+
+#. Socket 0 reads four new regions in distinct sets, two homed at each socket.
+#. It reads another line of each (Private, unsnooped).
+#. Socket 1 reads a line that socket 0 holds and one that it does not, then
+   socket 0 reads a third line of that Shared region.
+#. Socket 0 writes back one line with WbDirty and evicts two with
+   EvictClean.
+#. Socket 0 reads eight new regions of one set, evicts the line of one of
+   them and reads three more regions of the set. The emptied entry is
+   replaced with no victim and no BackInv, and the next two replace entries
+   with one line each, adding one victim and one BackInv each.
+#. Socket 1 reads two regions absent at socket 0 and takes a line from
+   socket 0 with RdOwn.
+#. Both bridges apply the unchanged mode, which adds one epoch and no sweep.
+#. Socket 1 leaves. Its flush sweep adds one sweep, one victim for each
+   region and one BackInv for each line that its LLC holds.
+
 Cover points
 ------------
 
@@ -960,8 +1043,9 @@ Not covered
 
 The testbench does not yet drive a header flit before a port is up or an
 initialization flit with the wrong socket number. The event counters of
-lookups, hits, allocations and victims are checked by ``top/counters`` against
-bounds and sums, not exact values. The cover point ``snoop_held_cycles`` has stayed at
+lookups, hits, allocations and victims are checked exactly only in the
+directed sequence of ``counters_exact``, and against bounds and sums under
+random traffic in ``counters``. The cover point ``snoop_held_cycles`` has stayed at
 zero in every run so far, because the bridge accepts ``llc_wb`` before a
 snoop to the same line falls due, so the rule that holds a snoop behind a
 presented eviction is kept by the model but not exercised.
