@@ -956,10 +956,10 @@ per requester and region. The tracker of a request is read from the
        and send one CompAck, or send one WbData that is not cancelled so that
        memory holds the stored value, and no bridge may report an error.
        Socket 0 then reads every y.
-   * - ``counters_exact``
-     - 2
+   * - ``counters_exact``, ``counters_exact_4s``
+     - 2, 4
      - A directed sequence in which every read is drained before the next,
-       with all 13 counters of both bridges compared with exact values after
+       with all 13 counters of every bridge compared with exact values after
        each step. The steps are listed below.
 
 The expected counts of ``counters_exact`` are summed from the counted events
@@ -971,7 +971,7 @@ when it has an entry for the region, and is counted as answered without the
 LLC when its LLC does not hold the line. The LLC model keeps its line on
 every SnpShared, so presence bits match the lines it holds. The steps are:
 
-#. Socket 0 reads four new regions in distinct sets, two homed at each socket.
+#. Socket 0 reads four new regions in distinct sets, spread over the homes.
 #. It reads another line of each (Private, unsnooped).
 #. Socket 1 reads a line that socket 0 holds and one that it does not, then
    socket 0 reads a third line of that Shared region.

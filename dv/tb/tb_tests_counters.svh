@@ -210,23 +210,21 @@
     return total;
   endfunction
 
-  task automatic test_counters_exact();
-    int count;
+  task automatic test_counters_exact(int count);
     region_t known[4];
     region_t fresh[2];
     region_t in_set[$];
     longint departed_at;
     int held_before;
-    count = 2;
     setup_system(count);
     snp_keep_pct = 100;
     llc_capacity = 128;
     foreach (cnt_expect[s, i]) cnt_expect[s][i] = 0;
     counters_exact(count, "after reset");
 
-    // new regions in distinct sets, two homed at each socket
-    for (int r = 0; r < 4; r++) known[r] = region_at(r / 2, 900 + r);
-    for (int r = 0; r < 4; r++) counted_read(0, line_at(known[r], 0), r % 2, 4'b0010);
+    // new regions in distinct sets, spread over the homes
+    for (int r = 0; r < 4; r++) known[r] = region_at(r % count, 900 + r);
+    for (int r = 0; r < 4; r++) counted_read(0, line_at(known[r], 0), r % 2, others(0));
     counters_exact(count, "new regions");
 
     // re-reads of the Private regions
@@ -234,7 +232,7 @@
     counters_exact(count, "re-reads");
 
     // a line held by the other socket, then lines it does not hold
-    counted_read(1, line_at(known[0], 0), 0, 4'b0001);
+    counted_read(1, line_at(known[0], 0), 0, others(1));
     counted_read(1, line_at(known[0], 2), 0, 4'b0001);
     counted_read(0, line_at(known[0], 3), 0, 4'b0010);
     counters_exact(count, "shared region");
@@ -251,17 +249,17 @@
 
     // one set filled past its eight ways: an empty victim is dropped, then two with a line each move to slots
     for (int k = 0; k < 11; k++) in_set.push_back(region_at(1, 920) + 36'(k << 10));
-    for (int k = 0; k < 8; k++) counted_read(0, line_at(in_set[k], k), 0, 4'b0010);
+    for (int k = 0; k < 8; k++) counted_read(0, line_at(in_set[k], k), 0, others(0));
     evict_line(0, line_at(in_set[3], 3));
     drain("empty entry");
     counters_exact(count, "eight ways");
     held_before = backinv;
-    counted_read(0, line_at(in_set[8], 8), 0, 4'b0010);
+    counted_read(0, line_at(in_set[8], 8), 0, others(0));
     if (backinv != held_before) error($sformatf("%0d BackInv for an entry with no line", backinv - held_before));
     counters_exact(count, "empty victim");
     for (int k = 9; k < 11; k++) begin
       held_before = lines_held_in(0, in_set);
-      counted_read(0, line_at(in_set[k], k), 0, 4'b0010);
+      counted_read(0, line_at(in_set[k], k), 0, others(0));
       cnt_expect[0][CNT_VICTIM]++;
       cnt_expect[0][CNT_BACKINV]++;
       if (lines_held_in(0, in_set) != held_before)
@@ -273,8 +271,8 @@
 
     // snoops of regions absent at socket 0, and a RdOwn of a line it holds
     for (int r = 0; r < 2; r++) fresh[r] = region_at(r, 940 + r);
-    for (int r = 0; r < 2; r++) counted_read(1, line_at(fresh[r], 7), r, 4'b0001);
-    counted_read(1, line_at(known[2], 0), 1, 4'b0001);
+    for (int r = 0; r < 2; r++) counted_read(1, line_at(fresh[r], 7), r, others(1));
+    counted_read(1, line_at(known[2], 0), 1, others(1));
     if (state_of(0, line_at(known[2], 0)) != ST_I) error("RdOwn left the line at socket 0");
     counters_exact(count, "snoops at socket 0");
 
