@@ -943,6 +943,15 @@ per requester and region. The tracker of a request is read from the
        presence bit of x alone. Once the fills are let go, y must be
        serialized once with an empty snoop set, a RdOwn must be granted E, and
        the entry must end Private.
+   * - ``mc10_learn_wake``
+     - 2
+     - Twelve trials of MC-10. Socket 0 reads two lines of a new region back
+       to back with every fill held, and the fills are let go 40 to 293
+       cycles after the first read is serialized, in steps of 23, so the
+       release moves against the 256-cycle re-entry. The read serialized
+       second must leave the requester after the first read's CompAck and
+       within 100 cycles of it, with an empty snoop set. The worst gap is
+       printed as ``worst_gap``.
    * - ``unexpected_line``
      - 3
      - Links at a fixed 300 cycles. Socket 0 has a read (two trials) or a

@@ -268,3 +268,67 @@
     test_counts = $sformatf("stray_checks=%0d ", system_checks);
     require(system_checks == 4, "strays for busy trackers");
   endtask
+
+  // a read waiting on a learning entry re-enters at the learning tracker's retirement
+  task automatic test_mc10_learn_wake();
+    int count;
+    int worst;
+    count = 2;
+    worst = -1;
+    setup_system(count);
+    ev_on = 1;
+    for (int t = 0; t < 12; t++) begin
+      region_t region;
+      line_t pair[2];
+      line_t first;
+      line_t waiter;
+      longint start;
+      ev_t ack;
+      int gap;
+      region = region_at(t % count, 960 + t);
+      pair[0] = line_at(region, 20);
+      pair[1] = line_at(region, 21);
+
+      // the pair back to back, fills held for a time that moves against the 256-cycle re-entry
+      rsp_ready_pct = 0;
+      start = cycle;
+      push_read(0, pair[0], t % 3 == 0);
+      push_read(0, pair[1], t % 2 == 1);
+      while (count_events(EV_SER, 0, pair[0], -1, start) == 0 &&
+             count_events(EV_SER, 0, pair[1], -1, start) == 0 && cycle - start < 5000)
+        @(posedge sock_clk[0]);
+      wait_cycles(40 + 23 * t);
+      rsp_ready_pct = 100;
+      wait_filled(0, pair[0], start);
+      wait_filled(0, pair[1], start);
+      drain($sformatf("trial %0d", t));
+      rsp_ready_pct = 70;
+
+      // either read of the pair may look up first, so the one serialized first is the learner
+      first = pair[0];
+      waiter = pair[1];
+      if (find_event(EV_SER, 0, pair[1], -1, start).cycle >= 0 &&
+          find_event(EV_SER, 0, pair[1], -1, start).cycle < find_event(EV_SER, 0, pair[0], -1, start).cycle) begin
+        first = pair[1];
+        waiter = pair[0];
+      end
+      ack = find_event(EV_ACK, 0, first, -1, start);
+      learn_checks++;
+      if (ack.cycle < 0 || !req_at[0].exists(waiter) || req_at[0][waiter] < start) begin
+        error($sformatf("trial %0d: no CompAck of line=%h or no request of line=%h", t, first, waiter));
+        continue;
+      end
+      gap = int'(req_at[0][waiter] - ack.cycle);
+      if (gap > worst) worst = gap;
+      if (gap <= 0)
+        error($sformatf("trial %0d: read of line=%h left %0d cycles before the CompAck of line=%h", t,
+                        waiter, -gap, first));
+      else if (gap > 100)
+        error($sformatf("trial %0d: read of line=%h left %0d cycles after the CompAck of line=%h", t,
+                        waiter, gap, first));
+      expect_learned(0, region, start, 2, others(0), 4'b0000, $sformatf("trial %0d", t));
+    end
+    check_memory(1);
+    test_counts = $sformatf("worst_gap=%0d learn_checks=%0d ", worst, learn_checks);
+    require(learn_checks == 24, "waiting reads woken");
+  endtask

@@ -1650,6 +1650,7 @@ module tb_top;
       "learn_burst_4s": test_learn_burst(4);
       "learn_rd_own": test_learn_rd_own();
       "unexpected_line": test_unexpected_line();
+      "mc10_learn_wake": test_mc10_learn_wake();
       "counters_exact": test_counters_exact(2);
       "counters_exact_4s": test_counters_exact(4);
       default: error($sformatf("unknown test %s", test_name));

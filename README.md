@@ -160,8 +160,8 @@ The last `make synth` run gave a total negative slack of -93,710 ps over
 - The learning wait of the specification (a read that hits an Unknown entry
   waits while the read that found it Unknown or allocated it is outstanding)
   is not in the RTL. Every read of a burst through a new region snoops every
-  other socket, so `top/learn_burst_2s`, `top/learn_burst_4s` and
-  `top/learn_rd_own` are known failures.
+  other socket, so `top/learn_burst_2s`, `top/learn_burst_4s`,
+  `top/learn_rd_own` and `top/mc10_learn_wake` are known failures.
 - The event counters for lookups, hits, allocations and victims are checked
   exactly only in the directed sequence of `top/counters_exact`, and against
   bounds and sums under random traffic in `top/counters`.
