@@ -951,7 +951,9 @@ per requester and region. The tracker of a request is read from the
        release moves against the 256-cycle re-entry. The read serialized
        second must leave the requester after the first read's CompAck and
        within 100 cycles of it, with an empty snoop set. The worst gap is
-       printed as ``worst_gap``.
+       printed as ``worst_gap``. The bound of 100 cycles is the test's own,
+       well short of the 256-cycle re-entry, because the specification gives
+       none.
    * - ``unexpected_line``
      - 3
      - Links at a fixed 300 cycles. Socket 0 has a read (two trials) or a
