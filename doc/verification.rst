@@ -485,8 +485,9 @@ built for never happened. A, B and C are sockets 0, 1 and the last socket.
 
 The scenarios of the protocol model map onto these tests as follows. MC-1 is
 ``backinv_meets_snoop``, MC-2 is ``dr02_given``, MC-3 is
-``dr01_dirty_replay``, MC-6 is ``mc6_pin``, MC-7 is ``dr04_sweep`` and MC-8 is
-``mc8_wake``. MC-6, MC-7 and MC-8 are pipeline races, so the tests see only
+``dr01_dirty_replay``, MC-6 is ``mc6_pin``, MC-7 is ``dr04_sweep`` and
+``mc7_mark``, MC-8 is ``mc8_wake``, MC-10 is ``mc10_learn_wake`` and MC-11 is
+``mc11_merge_snoop``. MC-6, MC-7 and MC-8 are pipeline races, so the tests see only
 their outcome at the ports and cannot tell which pipeline stage acted. MC-4
 and MC-5 are both ``mc4_leave_read``, and MC-5 is also part of
 ``leave_join``.
@@ -945,15 +946,38 @@ per requester and region. The tracker of a request is read from the
        the entry must end Private.
    * - ``mc10_learn_wake``
      - 2
-     - Twelve trials of MC-10. Socket 0 reads two lines of a new region back
-       to back with every fill held, and the fills are let go 40 to 293
-       cycles after the first read is serialized, in steps of 23, so the
-       release moves against the 256-cycle re-entry. The read serialized
-       second must leave the requester after the first read's CompAck and
-       within 100 cycles of it, with an empty snoop set. The worst gap is
-       printed as ``worst_gap``. The bound of 100 cycles is the test's own,
-       well short of the 256-cycle re-entry, because the specification gives
-       none.
+     - MC-10 in two phases. In twelve trials socket 0 reads two lines of a
+       new region back to back with every fill held, and the fills are let
+       go 40 to 293 cycles after the first read is serialized, in steps of
+       23, so the release moves against the 256-cycle re-entry. The read
+       serialized second must leave the requester after the first read's
+       CompAck and within 100 cycles of it, with an empty snoop set. In the
+       second phase latencies are fixed and nothing is held. The cycles from
+       a lone read to its CompAck are measured, and in 17 trials the second
+       read is sent from 8 cycles before that point to 8 after it, so it can
+       look up while the first one retires. The same bound applies, and at
+       least one of these reads must have waited, seen as a second lookup in
+       ``CNT_LOOKUP``. The worst gap is printed as ``worst_gap``. The bound of
+       100 cycles is the test's own, well short of the 256-cycle re-entry,
+       because the specification gives none.
+   * - ``mc7_mark``
+     - 3
+     - MC-7 with fixed latencies. In each trial socket 0 makes a region homed
+       at itself Private and evicts its line y, socket 2 reads line z of the
+       region, and socket 0 reads y again from 10 cycles before to 10 after
+       the point where the read of socket 2 is serialized, one cycle apart,
+       so the read enters the filter next to the snoop. Trials are judged as
+       in ``downgrade_race_2s``, and both a replay and a read ordered after
+       the snoop are required.
+   * - ``mc11_merge_snoop``
+     - 3
+     - MC-11 with fixed latencies. Socket 0 reads y of a new region homed at
+       itself while socket 2 reads z of it, serialized from 12 cycles before
+       socket 0's CompAck to 12 after, so the snoop of socket 2 meets the
+       probe merge of socket 0. The entry at socket 0 must end Shared with
+       socket 2 alone, and a RdOwn of z by socket 0 must snoop socket 2
+       alone. At least one read of socket 2 must be serialized within 6
+       cycles of the CompAck (printed as ``close``).
    * - ``unexpected_line``
      - 3
      - Links at a fixed 300 cycles. Socket 0 has a read (two trials) or a

@@ -273,6 +273,8 @@
   task automatic test_mc10_learn_wake();
     int count;
     int worst;
+    int calibration;
+    int waited;
     count = 2;
     worst = -1;
     setup_system(count);
@@ -328,7 +330,187 @@
                         waiter, gap, first));
       expect_learned(0, region, start, 2, others(0), 4'b0000, $sformatf("trial %0d", t));
     end
+
+    // the second read sent around the first one's retirement, so it can be in flight when the wake comes
+    steady_timing();
+    calibration = -1;
+    waited = 0;
+    for (int t = 0; t < 18; t++) begin
+      region_t region;
+      line_t x;
+      line_t y;
+      longint start;
+      longint values[CNT_N];
+      longint lookups;
+      ev_t ack;
+      int gap;
+      region = region_at(0, 980 + t);
+      x = line_at(region, 30);
+      y = line_at(region, 31);
+      read_counters(0, values);
+      lookups = values[CNT_LOOKUP];
+      start = cycle;
+      push_read(0, x, 0);
+      if (calibration < 0) begin
+        wait_filled(0, x, start);
+        drain("calibration");
+        calibration = int'(find_event(EV_ACK, 0, x, -1, start).cycle - start);
+        continue;
+      end
+      wait_cycles(calibration + t - 9);
+      push_read(0, y, t % 2 == 0);
+      wait_filled(0, x, start);
+      wait_filled(0, y, start);
+      drain($sformatf("close trial %0d", t));
+      read_counters(0, values);
+
+      // one lookup of x, and a second one of y when it had to wait
+      if (values[CNT_LOOKUP] - lookups > 2) waited++;
+      ack = find_event(EV_ACK, 0, x, -1, start);
+      learn_checks++;
+      if (ack.cycle < 0 || !req_at[0].exists(y) || req_at[0][y] < start) begin
+        error($sformatf("close trial %0d: no CompAck of line=%h or no request of line=%h", t, x, y));
+        continue;
+      end
+      gap = int'(req_at[0][y] - ack.cycle);
+      if (gap > worst) worst = gap;
+      if (gap <= 0 || gap > 100)
+        error($sformatf("close trial %0d: read of line=%h left %0d cycles from the CompAck of line=%h, expected 1 to 100",
+                        t, y, gap, x));
+      expect_learned(0, region, start, 2, others(0), 4'b0000, $sformatf("close trial %0d", t));
+    end
     check_memory(1);
-    test_counts = $sformatf("worst_gap=%0d learn_checks=%0d ", worst, learn_checks);
-    require(learn_checks == 24, "waiting reads woken");
+    test_counts = $sformatf("worst_gap=%0d calibration=%0d waited=%0d learn_checks=%0d ", worst,
+                            calibration, waited, learn_checks);
+    require(learn_checks == 58, "waiting reads woken");
+    if (waited == 0) error("no read sent around the retirement had to wait");
+  endtask
+
+  // fixed latencies and no backpressure, so a calibrated offset holds from trial to trial
+  task automatic steady_timing();
+    steady_links(20);
+    snp_delay_max = 0;
+    rsp_ready_pct = 100;
+    snp_ready_pct = 100;
+    mem_ready_pct = 100;
+    mem_lat_min = 20;
+    mem_lat_max = 20;
+  endtask
+
+  // MC-7: a read of a Private region whose line was evicted, a cycle or two from a snoop of the region
+  task automatic test_mc7_mark();
+    int delta;
+    setup_system(3);
+    ev_on = 1;
+    steady_timing();
+    delta = -1;
+    for (int t = 0; t < 22; t++) begin
+      region_t region;
+      line_t y;
+      line_t z;
+      longint start;
+      int k;
+      region = region_at(0, 1010 + t);
+      y = line_at(region, 1);
+      z = line_at(region, 2);
+      read_line(0, y, 0, GRANT_E);
+      drain("learn");
+      expect_entry(0, y, RS_PRV, 0);
+      evict_line(0, y);
+      drain("evict");
+      start = cycle;
+      push_read(2, z, t % 2);
+      if (delta < 0) begin
+        // first pass measures the path from C's read to its serialization at A's home
+        wait_filled(2, z, start);
+        delta = int'(find_event(EV_SER, 2, z, -1, start).cycle - start);
+        drain("calibration");
+        continue;
+      end
+      k = t - 11;
+      if (delta + k > 0) wait_cycles(delta + k);
+      push_read(0, y, 0);
+      wait_filled(2, z, start);
+      wait_filled(0, y, start);
+      drain("race");
+      classify_race(0, 2, y, z, 0, start, $sformatf("offset %0d", k));
+      learn_checks++;
+    end
+    check_memory(1);
+    test_counts = $sformatf("delta=%0d replayed=%0d ordered=%0d apart=%0d ", delta, race_replayed,
+                            race_ordered, race_apart);
+    require(learn_checks == 21, "races");
+    if (race_replayed == 0) error("no replay over the sweep");
+    if (race_ordered == 0) error("no read ordered after the snoop over the sweep");
+  endtask
+
+  // MC-11: a snoop of the region reaching the requester while its probe merge is in flight
+  task automatic test_mc11_merge_snoop();
+    int ack_delay;
+    int ser_delay;
+    int close;
+    close = 0;
+    setup_system(3);
+    ev_on = 1;
+    steady_timing();
+    ack_delay = -1;
+    ser_delay = -1;
+    for (int t = 0; t < 26; t++) begin
+      region_t region;
+      line_t y;
+      line_t z;
+      longint start;
+      int offset;
+      region = region_at(0, 1040 + t);
+      y = line_at(region, 3);
+      z = line_at(region, 4);
+      start = cycle;
+
+      // calibration: A's read alone to its CompAck, C's read alone to its serialization
+      if (t == 0) begin
+        push_read(0, y, 0);
+        wait_filled(0, y, start);
+        drain("calibration");
+        ack_delay = int'(find_event(EV_ACK, 0, y, -1, start).cycle - start);
+        start = cycle;
+        push_read(2, z, 0);
+        wait_filled(2, z, start);
+        drain("calibration");
+        ser_delay = int'(find_event(EV_SER, 2, z, -1, start).cycle - start);
+        continue;
+      end
+
+      // C's read serialized from 12 cycles before A's CompAck to 12 after
+      offset = ack_delay - ser_delay + t - 13;
+      if (offset < 0) begin
+        push_read(2, z, t % 2);
+        wait_cycles(-offset);
+        push_read(0, y, 0);
+      end else begin
+        push_read(0, y, 0);
+        wait_cycles(offset);
+        push_read(2, z, t % 2);
+      end
+      wait_filled(0, y, start);
+      wait_filled(2, z, start);
+      drain($sformatf("trial %0d", t));
+      expect_entry(0, y, RS_SHD, sharer_bit(0, 2));
+      if (find_event(EV_ACK, 0, y, -1, start).cycle >= 0 && find_event(EV_SER, 2, z, -1, start).cycle >= 0) begin
+        longint apart;
+        apart = find_event(EV_SER, 2, z, -1, start).cycle - find_event(EV_ACK, 0, y, -1, start).cycle;
+        if (apart >= -6 && apart <= 6) close++;
+      end
+
+      // A takes z from C, who must be snooped
+      read_line(0, z, 1, GRANT_E);
+      expect_sset(z, 0, 4'b0100, $sformatf("trial %0d: RdOwn of a line C holds", t));
+      if (state_of(2, z) != ST_I) error($sformatf("trial %0d: C kept line=%h after the RdOwn", t, z));
+      drain($sformatf("trial %0d RdOwn", t));
+      learn_checks++;
+    end
+    check_memory(1);
+    test_counts = $sformatf("ack_delay=%0d ser_delay=%0d close=%0d learn_checks=%0d ", ack_delay,
+                            ser_delay, close, learn_checks);
+    require(learn_checks == 25, "snoops around the merge");
+    if (close == 0) error("no read of C was serialized within 6 cycles of A's CompAck");
   endtask

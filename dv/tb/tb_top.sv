@@ -1651,6 +1651,8 @@ module tb_top;
       "learn_rd_own": test_learn_rd_own();
       "unexpected_line": test_unexpected_line();
       "mc10_learn_wake": test_mc10_learn_wake();
+      "mc7_mark": test_mc7_mark();
+      "mc11_merge_snoop": test_mc11_merge_snoop();
       "counters_exact": test_counters_exact(2);
       "counters_exact_4s": test_counters_exact(4);
       default: error($sformatf("unknown test %s", test_name));
