@@ -931,9 +931,10 @@ per requester and region. The tracker of a request is read from the
        One read must snoop every other socket and eleven the holder alone, and
        the entry must end Shared with the holder. In broadcast mode every read
        of a burst must snoop every other socket, and after the filter is
-       enabled again a new region must learn once more. With two sockets the
-       holder is the only other socket, so that burst cannot tell the rule
-       from its absence.
+       enabled again a new region must learn once more. The snoop messages
+       of each burst are printed as ``snoop_messages_per_region``. With two
+       sockets the holder is the only other socket, so that burst cannot tell
+       the rule from its absence.
    * - ``learn_rd_own``
      - 3
      - Four trials, with the region homed at socket 0, 1, 2 and 0. Socket 0

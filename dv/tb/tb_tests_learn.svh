@@ -3,6 +3,7 @@
   localparam bit [1:0] RS_UNK = 2'd1;
 
   int learn_checks = 0;
+  string region_messages = "";
 
   // tracker of the latest request of each line leaving a requester
   int req_rid[SOCKS][line_t];
@@ -53,7 +54,7 @@
     else if (first_set != later_set && (with_first != 1 || with_later != lines - 1))
       error($sformatf("%s: %0d reads snooped %b and %0d snooped %b, expected 1 and %0d", what,
                       with_first, first_set, with_later, later_set, lines - 1));
-    if (trace) $display("%s: region %h reads=%0d snoop messages=%0d", what, region, reads, messages);
+    region_messages = {region_messages, (region_messages == "") ? "" : ",", $sformatf("%0d", messages)};
   endtask
 
   // one socket reads many lines of one region back to back
@@ -113,7 +114,7 @@
     check_memory(1);
     flush_all();
     check_memory(0);
-    test_counts = $sformatf("learn_checks=%0d ", learn_checks);
+    test_counts = $sformatf("snoop_messages_per_region=%s learn_checks=%0d ", region_messages, learn_checks);
     require(learn_checks == 5, "bursts");
   endtask
 
