@@ -582,7 +582,7 @@ must then read zero.
    * - ``dv/perf/aeg_perf_sock.sv``
      - Socket model, the far end of one link of bridge 0
    * - ``dv/perf/tb_perf.sv``
-     - Top level, APB tasks, lookup and snoop counters
+     - Top level, APB tasks, lookup and filter op counters
    * - ``dv/perf/tb_perf_tests.svh``
      - The three measurements
    * - ``dv/perf/perf.f``
@@ -685,6 +685,44 @@ the window still reads ring regions for the first time. A new region is
 Unknown until the merge of its first read, and every read of it before that
 merge snoops all three other sockets. The figure ``ring_passes`` gives how far
 the rings were read by the end of the window.
+
+The serializations and snoop messages of the filtered window are also split
+by the region of the line, and each class is printed as snoop messages over
+serialized reads.
+
+.. list-table:: Region classes of the snoop split
+   :header-rows: 1
+
+   * - Figure
+     - Reads counted
+   * - ``ring_first``
+     - The first serialization of a ring region in the run (warmup included)
+   * - ``ring_later``
+     - Every later serialization of a ring region
+   * - ``flow``
+     - Flow table
+   * - ``counters``
+     - Counters
+
+A ring region is read only by the socket that homes it, so its first
+serialization is its first read. A serialized line outside these regions
+fails the test. A replayed read is serialized twice and counts twice.
+
+Filter op counts
+~~~~~~~~~~~~~~~~
+
+``snoop_ratio`` and both mode-change tests count the ops on the five op
+channels into ``aeg_rfa`` of every bridge (``rqt_req_op``, ``snp_op``,
+``rqt_mrg``, ``rqt_rpl`` and ``biv_swp``). An op is offered in every cycle in
+which its channel's valid is high, so an op that waits counts once per cycle,
+and accepted in the cycle of its transfer. The counts restart at every change
+of the bridge's ``cfg_epoch``, so each epoch has its own. The figures line
+gives offered/accepted ops per clock for every bridge in turn (``ops_...``),
+and the log splits the accepted ops of each bridge and epoch into reads,
+evictions (``rqt_req_op`` ops of type EvictClean and WbDirty), snoops,
+merges, re-entries and sweeps. ``snoop_ratio`` counts over the measurement
+window of each run. Since the pipeline takes one op per clock, offered ops
+well above 1 per clock mean that the sources wait for it.
 
 Mode changes
 ~~~~~~~~~~~~

@@ -373,6 +373,99 @@ module tb_perf;
         g_sock[0].u_bridge.rfa_req_op_ready;
   end
 
+  // filter op channels of every bridge, one segment per epoch
+  localparam int SEGMENTS = 8;
+  localparam int OP_READ = 0;
+  localparam int OP_EVICT = 1;
+  localparam int OP_SNOOP = 2;
+  localparam int OP_MERGE = 3;
+  localparam int OP_REENTRY = 4;
+  localparam int OP_SWEEP = 5;
+  localparam int OP_KINDS = 6;
+
+  bit ops_on = 0;
+  int ops_segment[SOCKS];
+  logic ops_epoch[SOCKS];
+  longint ops_cycles[SOCKS][SEGMENTS];
+  longint ops_offered[SOCKS][SEGMENTS];
+  longint ops_taken[SOCKS][SEGMENTS][OP_KINDS];
+
+  function automatic void ops_clear();
+    for (int s = 0; s < SOCKS; s++) begin
+      ops_segment[s] = 0;
+      for (int g = 0; g < SEGMENTS; g++) begin
+        ops_cycles[s][g] = 0;
+        ops_offered[s][g] = 0;
+        for (int k = 0; k < OP_KINDS; k++) ops_taken[s][g][k] = 0;
+      end
+    end
+  endfunction
+
+  for (genvar s = 0; s < SOCKS; s++) begin : g_ops
+    always @(posedge clk) begin
+      logic epoch;
+      bit [4:0] valid;
+      bit [4:0] ready;
+      int segment;
+      epoch = g_sock[s].u_bridge.cfg_epoch;
+      if (rst_n && s < sock_count && ops_on) begin
+        if (epoch != ops_epoch[s] && ops_segment[s] < SEGMENTS - 1) ops_segment[s]++;
+        segment = ops_segment[s];
+        valid = {g_sock[s].u_bridge.biv_swp_valid, g_sock[s].u_bridge.rqt_rpl_valid,
+                 g_sock[s].u_bridge.rqt_mrg_valid, g_sock[s].u_bridge.snp_op_valid,
+                 g_sock[s].u_bridge.rqt_req_op_valid};
+        ready = {g_sock[s].u_bridge.rfa_swp_ready, g_sock[s].u_bridge.rfa_rpl_ready,
+                 g_sock[s].u_bridge.rfa_mrg_ready, g_sock[s].u_bridge.rfa_snp_op_ready,
+                 g_sock[s].u_bridge.rfa_req_op_ready};
+        ops_cycles[s][segment]++;
+        ops_offered[s][segment] += $countones(valid);
+        if (valid[0] && ready[0]) begin
+          if (g_sock[s].u_bridge.rqt_req_op[3:0] inside {4'd3, 4'd4}) ops_taken[s][segment][OP_EVICT]++;
+          else ops_taken[s][segment][OP_READ]++;
+        end
+        if (valid[1] && ready[1]) ops_taken[s][segment][OP_SNOOP]++;
+        if (valid[2] && ready[2]) ops_taken[s][segment][OP_MERGE]++;
+        if (valid[3] && ready[3]) ops_taken[s][segment][OP_REENTRY]++;
+        if (valid[4] && ready[4]) ops_taken[s][segment][OP_SWEEP]++;
+      end
+      ops_epoch[s] = epoch;
+    end
+  end
+
+  function automatic longint ops_accepted(int s, int segment);
+    longint total;
+    total = 0;
+    for (int k = 0; k < OP_KINDS; k++) total += ops_taken[s][segment][k];
+    return total;
+  endfunction
+
+  // offered/accepted ops per clock of every bridge in one segment
+  function automatic string ops_figure(int segment);
+    string text;
+    text = "";
+    for (int s = 0; s < sock_count; s++) begin
+      real cycles;
+      cycles = (ops_cycles[s][segment] == 0) ? 1.0 : real'(ops_cycles[s][segment]);
+      text = {text, (s == 0) ? "" : ",", $sformatf("%.2f/%.2f", real'(ops_offered[s][segment]) / cycles,
+                                                  real'(ops_accepted(s, segment)) / cycles)};
+    end
+    return text;
+  endfunction
+
+  function automatic void ops_report(int segment, string name);
+    for (int s = 0; s < sock_count; s++) begin
+      real cycles;
+      if (ops_cycles[s][segment] == 0) continue;
+      cycles = real'(ops_cycles[s][segment]);
+      $display("s%0d %s: %0d cycles, ops offered %.3f accepted %.3f per clock (reads %.3f evictions %.3f snoops %.3f merges %.3f re-entries %.3f sweeps %.3f)",
+               s, name, ops_cycles[s][segment], real'(ops_offered[s][segment]) / cycles,
+               real'(ops_accepted(s, segment)) / cycles, real'(ops_taken[s][segment][OP_READ]) / cycles,
+               real'(ops_taken[s][segment][OP_EVICT]) / cycles, real'(ops_taken[s][segment][OP_SNOOP]) / cycles,
+               real'(ops_taken[s][segment][OP_MERGE]) / cycles, real'(ops_taken[s][segment][OP_REENTRY]) / cycles,
+               real'(ops_taken[s][segment][OP_SWEEP]) / cycles);
+    end
+  endfunction
+
   // apb
   task automatic apb_access(int s, bit write, logic [11:0] addr, logic [31:0] wdata,
                             output logic [31:0] rdata);

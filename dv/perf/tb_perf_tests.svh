@@ -76,15 +76,46 @@
     if (rate < LOOKUPS_TARGET) error($sformatf("%.3f lookups per clock, target at least %.2f", rate, LOOKUPS_TARGET));
   endtask
 
-  // serializations and snoop messages of every home
+  // serializations and snoop messages of every home, also by region class
+  localparam int CLASS_RING_FIRST = 0;
+  localparam int CLASS_RING_LATER = 1;
+  localparam int CLASS_FLOW = 2;
+  localparam int CLASS_COUNTER = 3;
+  localparam int CLASS_OTHER = 4;
+  localparam int CLASSES = 5;
+  localparam int RING_REGIONS = MAX_SOCKS * CORES * RING_LINES / 64;
+
   longint ser_total = 0;
   longint snoop_total = 0;
+  longint class_sers[CLASSES] = '{default: 0};
+  longint class_snoops[CLASSES] = '{default: 0};
+  bit region_read[region_t];
+
+  // a ring region is read by its own socket only, so its first serialization is its first read
+  function automatic int region_class(line_t addr);
+    region_t region;
+    region = region_of(addr);
+    if (region >= RING_BASE && region < RING_BASE + RING_REGIONS) begin
+      if (region_read.exists(region)) return CLASS_RING_LATER;
+      region_read[region] = 1;
+      return CLASS_RING_FIRST;
+    end
+    if (region >= FLOW_BASE && region < FLOW_BASE + FLOW_REGIONS) return CLASS_FLOW;
+    if (region >= COUNTER_BASE && region < COUNTER_BASE + COUNTER_REGIONS) return CLASS_COUNTER;
+    return CLASS_OTHER;
+  endfunction
 
   for (genvar s = 0; s < SOCKS; s++) begin : g_count
     always @(posedge clk) begin
       if (rst_n && s < sock_count && g_sock[s].u_bridge.u_hom.hom_ser_valid) begin
+        int class_index;
+        int snoops;
+        class_index = region_class(g_sock[s].u_bridge.u_hom.hom_ser_addr);
+        snoops = $countones(g_sock[s].u_bridge.u_hom.hom_ser_sset);
         ser_total++;
-        snoop_total += $countones(g_sock[s].u_bridge.u_hom.hom_ser_sset);
+        snoop_total += snoops;
+        class_sers[class_index]++;
+        class_snoops[class_index] += snoops;
       end
     end
   end
@@ -126,11 +157,18 @@
     return real'(total) / real'(sock_count * CORES * RING_LINES);
   endfunction
 
+  longint window_sers[CLASSES];
+  longint window_snoops[CLASSES];
+  string run_ops[2];
+
   task automatic packet_run(bit filter_en, output longint sers, output longint snoops);
     longint ser_before;
     longint snoop_before;
+    longint class_sers_before[CLASSES];
+    longint class_snoops_before[CLASSES];
     memory.delete();
     golden.delete();
+    region_read.delete();
     rng_seed(seed_value);
     setup(0);
     if (!filter_en) begin
@@ -144,10 +182,21 @@
     wait_requests(warmup_reqs, "warmup");
     ser_before = ser_total;
     snoop_before = snoop_total;
+    class_sers_before = class_sers;
+    class_snoops_before = class_snoops;
+    ops_clear();
+    ops_on = 1;
     wait_requests(warmup_reqs + measure_reqs, "measurement");
+    ops_on = 0;
     sers = ser_total - ser_before;
     snoops = snoop_total - snoop_before;
+    for (int i = 0; i < CLASSES; i++) begin
+      window_sers[i] = class_sers[i] - class_sers_before[i];
+      window_snoops[i] = class_snoops[i] - class_snoops_before[i];
+    end
     if (filter_en) ring_passes = ring_coverage();
+    run_ops[filter_en] = ops_figure(0);
+    ops_report(0, filter_en ? "filtered window" : "broadcast window");
     packet_traffic(0);
     drain(filter_en ? "filtered run" : "broadcast run");
     check_errors();
@@ -159,18 +208,33 @@
     longint snoops_filtered;
     longint sers_broadcast;
     longint snoops_broadcast;
+    longint filtered_sers[CLASSES];
+    longint filtered_snoops[CLASSES];
+    string split;
     real share;
     read_settings();
     packet_run(1, sers_filtered, snoops_filtered);
+    filtered_sers = window_sers;
+    filtered_snoops = window_snoops;
     packet_run(0, sers_broadcast, snoops_broadcast);
     require(sers_filtered > 0 && sers_broadcast > 0 && snoops_broadcast > 0, "serializations");
+    if (filtered_sers[CLASS_OTHER] != 0 || window_sers[CLASS_OTHER] != 0)
+      error($sformatf("%0d filtered and %0d broadcast reads outside the packet regions",
+                      filtered_sers[CLASS_OTHER], window_sers[CLASS_OTHER]));
+
+    // filtered snoops/reads of each region class
+    split = $sformatf("ring_first=%0d/%0d ring_later=%0d/%0d flow=%0d/%0d counters=%0d/%0d ",
+                      filtered_snoops[CLASS_RING_FIRST], filtered_sers[CLASS_RING_FIRST],
+                      filtered_snoops[CLASS_RING_LATER], filtered_sers[CLASS_RING_LATER],
+                      filtered_snoops[CLASS_FLOW], filtered_sers[CLASS_FLOW],
+                      filtered_snoops[CLASS_COUNTER], filtered_sers[CLASS_COUNTER]);
     if (snoops_broadcast != 3 * sers_broadcast)
       error($sformatf("broadcast mode sent %0d snoops for %0d reads, expected three each", snoops_broadcast,
                       sers_broadcast));
     share = (real'(snoops_filtered) / real'(sers_filtered)) / (real'(snoops_broadcast) / real'(sers_broadcast));
-    figures = $sformatf("snoop_share=%.4f filtered_snoops=%0d filtered_reads=%0d broadcast_snoops=%0d broadcast_reads=%0d warmup_reqs=%0d measure_reqs=%0d ring_passes=%.2f ",
-                        share, snoops_filtered, sers_filtered, snoops_broadcast, sers_broadcast,
-                        warmup_reqs, measure_reqs, ring_passes);
+    figures = $sformatf("snoop_share=%.4f filtered_snoops=%0d filtered_reads=%0d broadcast_snoops=%0d broadcast_reads=%0d %sops_filtered=%s ops_broadcast=%s warmup_reqs=%0d measure_reqs=%0d ring_passes=%.2f ",
+                        share, snoops_filtered, sers_filtered, snoops_broadcast, sers_broadcast, split,
+                        run_ops[1], run_ops[0], warmup_reqs, measure_reqs, ring_passes);
     if (share > SNOOP_SHARE_TARGET)
       error($sformatf("filtered mode sent %.4f of the broadcast snoops, target at most %.2f", share,
                       SNOOP_SHARE_TARGET));
@@ -272,6 +336,8 @@
     int outside;
     read_settings();
     setup(0);
+    ops_clear();
+    ops_on = 1;
     packet_traffic(1);
     wait_requests(stop_warmup_reqs, "warmup");
 
@@ -293,13 +359,19 @@
       $display("s%0d longest stop outside the APPLY windows %0d cycles, ending at cycle %0d", s, outside_max[s], outside_at[s]);
       if (outside_max[s] > outside) outside = outside_max[s];
     end
+    ops_on = 0;
     packet_traffic(0);
     drain("mode changes");
     check_errors();
 
-    figures = "";
+    // segment 0 is the warmup, segment i the epoch that change i-1 started
+    ops_report(0, "warmup");
+    for (int i = 0; i < 5; i++) ops_report(i + 1, $sformatf("after %s", names[i]));
+
+    figures = $sformatf("offer_pct=%0d ", packet_offer_pct);
     for (int i = 0; i < 5; i++) figures = {figures, $sformatf("stop_%s=%0d ", names[i], worst[i])};
-    figures = {figures, $sformatf("stop_outside_applies=%0d ", outside)};
+    figures = {figures, $sformatf("stop_outside_applies=%0d ops_warmup=%s ", outside, ops_figure(0))};
+    for (int i = 0; i < 5; i++) figures = {figures, $sformatf("ops_%s=%s ", names[i], ops_figure(i + 1))};
     for (int i = 0; i < 5; i++)
       if (worst[i] > STOP_TARGET)
         error($sformatf("%s stopped llc_req for %0d cycles, target at most %0d", names[i], worst[i], STOP_TARGET));
