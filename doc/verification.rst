@@ -743,7 +743,8 @@ every bridge, so a window also holds the drain of the previous epoch. After the
 way-mask reduction and the member-mask change the test waits for
 ``STATUS.SWEEP_BUSY`` to clear, so the sweeps fall outside the windows. The
 test fails above 32 cycles. The longest stop outside every window is printed
-as well, with the cycle at which it ended.
+as well, with the cycle at which it ended. A stop that spans the edge of a
+window is split there, and each part counts on its own side.
 
 Progress in a pinned set
 ~~~~~~~~~~~~~~~~~~~~~~~~

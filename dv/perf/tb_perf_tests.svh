@@ -269,6 +269,7 @@
         end
         if (g_sock[s].u_bridge.cfg_epoch != stop_epoch[s]) begin
           stop_window[s] = 0;
+          outside_run[s] = 0;
           flip_at[s] = cycle;
           windows_closed[s]++;
         end
