@@ -746,6 +746,26 @@ test fails above 32 cycles. The longest stop outside every window is printed
 as well, with the cycle at which it ended. A stop that spans the edge of a
 window is split there, and each part counts on its own side.
 
+In broadcast mode the filter pipeline of a bridge has more work per read than
+in filtered mode. With every LLC model offering a request in a share r of
+cycles, each bridge takes per clock r lookups of its own reads and 3r lookups
+of incoming snoops, since every read of the three other sockets snoops it.
+Once the LLC model is full, each fill brings one eviction (r per clock), and
+each completion can bring one probe merge (r per clock). The demand is
+therefore at most 6r ops per clock, against the one op per clock of the
+pipeline, so the broadcast epoch is carried when r is at most 1/6. Re-entries
+after Retry, second merges and sweeps are left out of the bound and are
+reported by the op counts.
+
+``mode_stop`` offers requests in 40% of cycles, which asks up to 2.4 ops per
+clock of every bridge in the broadcast epoch, so that epoch saturates the
+pipeline and the read trackers whether or not a mode changes.
+``mode_stop_carried`` runs the same sequence with requests in 16% of cycles,
+the largest whole percentage within the bound (at most 0.96 ops per clock),
+so that the stop that the mode change itself causes is measured apart from
+the saturation. The rate is fixed by this bound and not by the results, and
+neither test replaces the other. ``make mode_stop`` runs both.
+
 Progress in a pinned set
 ~~~~~~~~~~~~~~~~~~~~~~~~
 

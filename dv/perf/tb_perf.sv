@@ -593,7 +593,8 @@ module tb_perf;
     case (test_name)
       "throughput": test_throughput();
       "snoop_ratio": test_snoop_ratio();
-      "mode_stop": test_mode_stop();
+      "mode_stop": test_mode_stop(0);
+      "mode_stop_carried": test_mode_stop(1);
       default: error($sformatf("unknown test %s", test_name));
     endcase
 

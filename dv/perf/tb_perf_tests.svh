@@ -331,10 +331,14 @@
       for (int s = 0; s < SOCKS; s++) if (group[s]) poll(s, REG_STATUS, 32'h8, 32'h0, 400_000, "sweep");
   endtask
 
-  task automatic test_mode_stop();
+  // in the broadcast epoch each bridge gets up to six filter ops per read of one llc, so 1/6 fits one op per clock
+  localparam int CARRIED_OFFER_PCT = 16;
+
+  task automatic test_mode_stop(bit carried);
     string names[5] = '{"filter_off", "filter_on", "ways_down", "ways_up", "members"};
     int worst[5];
     int outside;
+    if (carried) packet_offer_pct = CARRIED_OFFER_PCT;
     read_settings();
     setup(0);
     ops_clear();
