@@ -102,8 +102,9 @@ team's tools, and which step each one runs, are listed in
 |---|---|---|---|
 | Local Private miss, `llc_req` handshake to `mem_req` valid | at most 6 cycles | 6 cycles | `make latency` |
 | Lookups per clock, 70% requests and 30% snoops, four sockets | at least 0.85 | 0.978 (seed 1) | `make throughput` |
-| Filtered snoops as a share of broadcast snoops, packet workload | at most 15% | missed, 15.97% (seed 1) | `make snoop_ratio` |
-| Longest acceptance stop at a mode change | at most 32 cycles | missed, 144 cycles (seed 1) | `make mode_stop` |
+| Filtered snoops as a share of broadcast snoops, packet workload | at most 15% | missed, 15.97% (seed 1), 16.24% (seed 2), 16.11% (seed 3) | `make snoop_ratio`, `make run BENCH=perf T=snoop_ratio S=2` and `S=3` |
+| Longest acceptance stop at a mode change, requests in 40% of cycles | at most 32 cycles | missed, 144 cycles (seed 1) | `make mode_stop` |
+| Longest acceptance stop at a mode change, requests in 16% of cycles | at most 32 cycles | 0 cycles (seed 1) | `make mode_stop` |
 | Clock, ASAP7 slow corner | 600 MHz (1,667 ps) | missed, worst setup slack -191.9 ps after synthesis | `make synth` |
 
 The last `make synth` run gave a total negative slack of -93,710 ps over
@@ -136,15 +137,23 @@ The last `make synth` run gave a total negative slack of -93,710 ps over
   +38.3 ps in one run and -102.1 ps in the next, and the total negative
   slack -35,702 ps and -93,710 ps.
 - The snoop-ratio target is missed: filtered mode sends 15.97% of the
-  broadcast snoops. The 256 KB rings are still being read for the first time
-  after the 20,000-request warmup, and every read of a new region before the
-  merge of its first read snoops all three other sockets.
+  broadcast snoops on seed 1, 16.24% on seed 2 and 16.11% on seed 3. The
+  256 KB rings are still being read for the first time after the
+  20,000-request warmup, and every read of a new region before the merge of
+  its first read snoops all three other sockets. On seed 1 such later ring
+  reads send 37.7% of the filtered snoops (37.9% and 35.8% on seeds 2 and
+  3), and without them the share would be 9.95%. First ring reads send 8.9%, and the shared flow table and
+  counters 53.4%.
 - The mode-change target is missed: a filter enable stops `llc_req` for up to
   144 cycles and the way-mask reduction that follows it for 90, while every
   read tracker is busy with the load of the broadcast epoch. The stop is the
-  tracker pool being full, which the measurement counts as well. The request
+  tracker pool being full, which the measurement counts as well. In that
+  epoch the filter pipelines took 0.72 to 0.89 ops per clock while ops
+  waited for them. The request
   rate of the workload (40% of cycles) is a choice of the test, because the
-  specification gives none.
+  specification gives none. At 16% of cycles, the highest rate whose
+  broadcast-epoch filter demand fits one op per clock, no mode change stops
+  `llc_req` (`perf/mode_stop_carried`).
 - Set reservations bound the wait of the read or sweep that holds a set's
   reservation, not of the other reads of that set, which re-enter on the
   256-cycle limit. In `rfa/random_starve`, where new regions keep arriving in
