@@ -346,6 +346,29 @@ Tests
      - Random traffic, a reset of the whole system with traffic in flight,
        then random traffic again with every check. After the reset the golden
        memory restarts from the memory contents.
+   * - ``reset_traffic_3s``, ``reset_traffic_4s``
+     - 3, 4
+     - ``reset_traffic`` with three and four sockets. The test fails when no
+       read, eviction, snoop, completion or flit was open when the reset came.
+   * - ``epoch_random``
+     - 4
+     - Random traffic while every socket applies ``FILTER_EN`` 0 and 1 in
+       turn, six to nine times, each APPLY written as soon as the previous
+       flip has been read. Every read accepted after a flip to broadcast mode
+       and serialized before the next APPLY must snoop every other socket.
+       The test counts the lines that had a WbDirty accepted before a flip
+       and a read of the same socket accepted after it with the WbData not
+       yet sent, and the lines whose read was accepted before a flip and
+       still unfilled when another socket's read of the line was accepted
+       after it. Both counts must be above zero.
+   * - ``mask_random``
+     - 4
+     - Five rounds of random traffic with 60% of the reads to the conflict
+       set, each applying a random way mask of one to five ways (all eight
+       in the third round) under traffic. After a round that removed ways,
+       no filter holds an entry outside the mask. A mask may add and remove
+       ways in one APPLY. At least one sweep result must report a pinned
+       entry in the conflict set.
    * - ``selftest_fill``
      - 2
      - Checker self-test. Every 40th store is recorded with a wrong golden
@@ -366,7 +389,7 @@ Tests
        reported.
 
 Every test requires at least one fill, one snoop-set check and one request.
-The random tests and ``reset_traffic`` also require LLC snoops, replays, back-invalidations,
+The random tests and the ``reset_traffic`` tests also require LLC snoops, replays, back-invalidations,
 inclusion checks and memory checks, and ``victim_backinv`` requires
 back-invalidations. A count of zero fails the test.
 

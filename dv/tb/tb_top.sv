@@ -1526,6 +1526,7 @@ module tb_top;
   `include "tb_tests_perf.svh"
   `include "tb_tests_system.svh"
   `include "tb_tests_mutants.svh"
+  `include "tb_tests_soak.svh"
 
   // end of test
   int latency = -1;
@@ -1645,6 +1646,10 @@ module tb_top;
       "snoop_then_read": test_snoop_then_read();
       "wb_meets_binv": test_wb_meets_binv();
       "snoop_burst_wb": test_snoop_burst_wb();
+      "reset_traffic_3s": test_reset_traffic_wide(3);
+      "reset_traffic_4s": test_reset_traffic_wide(4);
+      "epoch_random": test_epoch_random();
+      "mask_random": test_mask_random();
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
@@ -1659,7 +1664,7 @@ module tb_top;
     if (test_name == "backinv_meets_snoop") require(cov_snoop_behind_binv > 0, "snoops behind a BackInv");
     if (test_name == "dr02_given") require(cov_given_twice > 0, "writeback trackers snooped twice");
     if (test_name == "dr06_backinv_dirty") require(backinv > 0, "back-invalidations");
-    if (test_name.substr(0, 6) == "random_" || test_name == "reset_traffic") begin
+    if (test_name.substr(0, 6) == "random_" || test_name.substr(0, 12) == "reset_traffic") begin
       require(snoops_llc > 0, "llc snoops");
       require(replays > 0, "replays");
       require(backinv > 0, "back-invalidations");
