@@ -369,6 +369,15 @@ Tests
        no filter holds an entry outside the mask. A mask may add and remove
        ways in one APPLY. At least one sweep result must report a pinned
        entry in the conflict set.
+   * - ``leave_random``
+     - 4
+     - Random traffic on every socket over links of 100 to 400 cycles.
+       Socket 3, which homes no memory, stops its reads and leaves while the
+       others keep reading, and must report ``DEPARTED`` with nothing open at
+       its LLC. The others then remove it, and no entry may name it after
+       their departure sweeps. It is reset alone, added back, and random
+       traffic on all four sockets follows. The test fails when no flit to
+       or from socket 3 was on a link when ``DEPARTED`` was read.
    * - ``selftest_fill``
      - 2
      - Checker self-test. Every 40th store is recorded with a wrong golden

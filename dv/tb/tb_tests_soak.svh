@@ -305,3 +305,58 @@
     if (soak_swept_masks == 0) error("no way mask was reduced");
     if (soak_swp_pinned_conflict == 0) error("no sweep met a pinned entry in the conflict set");
   endtask
+
+  // a leave under four-socket traffic over slow links, then removal, a lone reset and a rejoin
+  task automatic test_leave_random();
+    int gone;
+    int in_flight;
+    longint departed_at;
+    longint flip_at[4];
+    logic [7:0] map;
+    setup_system(4);
+    gone = 3;
+
+    // the leaving socket homes no memory, so it can be reset alone
+    home_map[3] = 0;
+    for (int i = 0; i < 4; i++) map[2*i+:2] = 2'(home_map[i]);
+    for (int s = 0; s < 4; s++) apb_write(s, REG_HOME, {16'd0, map, 8'(home_shift)});
+    build_pools(4);
+    lnk_lat_min = 100;
+    lnk_lat_max = 400;
+    snp_delay_max = 2;
+    traffic_on(4'b1111, 100_000);
+    wait_cycles(rnd_range(1500, 4000));
+
+    // leave while the others keep reading, so its snoop answers are still travelling
+    stop_cores(gone);
+    leave_and_check(gone, 60_000, departed_at);
+    in_flight = link_flits_at(gone);
+    fork
+      members_apply(0, 4'b0111, 1, flip_at[0]);
+      members_apply(1, 4'b0111, 1, flip_at[1]);
+      members_apply(2, 4'b0111, 1, flip_at[2]);
+    join
+    for (int s = 0; s < 3; s++) random_left[s] = rnd_range(100, 300);
+    traffic_off("removed");
+    for (int s = 0; s < 3; s++) expect_no_sharer(s, gone, "after the removal");
+    quiet_but(gone);
+
+    // lone reset and join
+    lnk_lat_min = 5;
+    lnk_lat_max = 40;
+    reset_alone(gone);
+    fork
+      members_apply(0, 4'b1111, 0, flip_at[0]);
+      members_apply(1, 4'b1111, 0, flip_at[1]);
+      members_apply(2, 4'b1111, 0, flip_at[2]);
+    join
+    for (int s = 0; s < 4; s++) wait_prev_drained(s);
+    traffic_on(4'b1111, 400);
+    traffic_off("after the join");
+    for (int s = 0; s < 4; s++) expect_errors(s, 4'b0000, "ERR_STATUS after leave and join");
+    check_memory(1);
+    flush_all();
+    check_memory(0);
+    test_counts = $sformatf("departed_at=%0d flits_in_flight_at_departed=%0d ", departed_at, in_flight);
+    if (in_flight == 0) error("no flit to or from the leaving socket was on a link when DEPARTED was read");
+  endtask

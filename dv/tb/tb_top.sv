@@ -1650,6 +1650,7 @@ module tb_top;
       "reset_traffic_4s": test_reset_traffic_wide(4);
       "epoch_random": test_epoch_random();
       "mask_random": test_mask_random();
+      "leave_random": test_leave_random();
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
