@@ -136,8 +136,10 @@ LLC.
 * It holds at most ``llc_capacity`` lines (32 in the random tests) and evicts
   before it reads once full. An M line leaves with WbDirty and its data, an S or
   E line with EvictClean.
-* It has at most one read outstanding per line, never reads a line that it
-  holds, and never reads a line whose eviction has not been accepted.
+* It has at most one read outstanding per line and never reads a line whose
+  eviction has not been accepted. It reads a line that it holds only when
+  ``upgrade_pct`` is set (``random_upgrade``), and then sends RdOwn for a
+  line in S and does not evict the line until the fill.
 * Evicted lines wait in a victim buffer of 4 entries until they are presented
   on ``llc_wb``. A snoop that finds a line in the victim buffer before it is
   presented takes the line (with its data if M), and the eviction is dropped.
@@ -369,6 +371,12 @@ Tests
        no filter holds an entry outside the mask. A mask may add and remove
        ways in one APPLY. At least one sweep result must report a pinned
        entry in the conflict set.
+   * - ``random_upgrade``
+     - 3
+     - ``random_3s`` with 500 reads per socket in each phase, where 20% of the
+       reads are RdOwn of a line the LLC holds in S. The line may be snooped
+       away while the upgrade is outstanding. At least one upgrade and one
+       snoop that finds such a line in S are required.
    * - ``leave_random``
      - 4
      - Random traffic on every socket over links of 100 to 400 cycles.

@@ -72,6 +72,7 @@ package aeg_ref_pkg;
   int own_pool_pct = 60;
   int conflict_pct = 12;
   int snp_keep_pct = 50;
+  int upgrade_pct = 0;
   int binv_delay_min = 0;
   int binv_delay_max = 0;
   longint binv_not_before = 0;
@@ -170,6 +171,8 @@ package aeg_ref_pkg;
   longint cov_same_set_pair = 0;
   longint cov_slot_wake = 0;
   longint cov_rsp_reordered = 0;
+  longint upgrades = 0;
+  longint cov_upgrade_snooped = 0;
 
   // own generator, so every run of one seed is the same
   longint unsigned rng_state = 64'h2545f4914f6cdd1d;

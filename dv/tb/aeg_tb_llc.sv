@@ -69,10 +69,19 @@ module aeg_tb_llc #(
   function automatic bit pick_resident(output line_t addr, input bit writable);
     line_t lines[$];
     foreach (held[SOCK][a]) begin
-      if (in_victim.exists(a)) continue;
+      if (in_victim.exists(a) || read_out.exists(a)) continue;
       if (writable && held[SOCK][a] != ST_E && held[SOCK][a] != ST_M) continue;
       lines.push_back(a);
     end
+    if (lines.size() == 0) return 0;
+    addr = lines[rnd() % lines.size()];
+    return 1;
+  endfunction
+
+  function automatic bit pick_shared(output line_t addr);
+    line_t lines[$];
+    foreach (held[SOCK][a])
+      if (held[SOCK][a] == ST_S && !in_victim.exists(a) && !read_out.exists(a)) lines.push_back(a);
     if (lines.size() == 0) return 0;
     addr = lines[rnd() % lines.size()];
     return 1;
@@ -157,6 +166,14 @@ module aeg_tb_llc #(
       if (victims.size() < llc_victims && pick_resident(addr, 0)) make_victim(addr);
       return;
     end
+
+    // RdOwn of a line held in S
+    if (upgrade_pct != 0 && chance(upgrade_pct) && pick_shared(addr)) begin
+      present_read(addr, 1);
+      upgrades++;
+      random_left[SOCK]--;
+      return;
+    end
     addr = pool_line();
     if (!can_read(addr)) return;
     present_read(addr, chance(rd_own_pct));
@@ -191,6 +208,7 @@ module aeg_tb_llc #(
     snoops.delete(pick);
     tag_busy[snoop.tag] = 0;
     found = state_of(SOCK, snoop.addr);
+    if (read_out.exists(snoop.addr) && found != ST_I) cov_upgrade_snooped++;
 
     // the self-test carries out the older BackInv first and returns its response later
     if (inject == 3 && snoop.opc != BACK_INV) begin

@@ -360,3 +360,17 @@
     test_counts = $sformatf("departed_at=%0d flits_in_flight_at_departed=%0d ", departed_at, in_flight);
     if (in_flight == 0) error("no flit to or from the leaving socket was on a link when DEPARTED was read");
   endtask
+
+  // random traffic in which the llc also upgrades lines it holds in S
+  task automatic test_random_upgrade(int count);
+    setup_system(count);
+    build_pools(count);
+    upgrade_pct = 20;
+    for (int p = 0; p < 4; p++) random_phase(count, 500, $sformatf("phase %0d", p));
+    check_memory(1);
+    flush_all();
+    check_memory(0);
+    test_counts = $sformatf("upgrades=%0d upgrades_snooped=%0d ", upgrades, cov_upgrade_snooped);
+    if (upgrades == 0) error("no line held in S was read again with RdOwn");
+    if (cov_upgrade_snooped == 0) error("no snoop found a line in S while its upgrade was outstanding");
+  endtask

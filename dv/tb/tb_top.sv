@@ -1651,6 +1651,7 @@ module tb_top;
       "epoch_random": test_epoch_random();
       "mask_random": test_mask_random();
       "leave_random": test_leave_random();
+      "random_upgrade": test_random_upgrade(3);
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
