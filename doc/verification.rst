@@ -136,8 +136,10 @@ LLC.
 * It holds at most ``llc_capacity`` lines (32 in the random tests) and evicts
   before it reads once full. An M line leaves with WbDirty and its data, an S or
   E line with EvictClean.
-* It has at most one read outstanding per line, never reads a line that it
-  holds, and never reads a line whose eviction has not been accepted.
+* It has at most one read outstanding per line and never reads a line whose
+  eviction has not been accepted. It reads a line that it holds only when
+  ``upgrade_pct`` is set (``random_upgrade``), and then sends RdOwn for a
+  line in S and does not evict the line until the fill.
 * Evicted lines wait in a victim buffer of 4 entries until they are presented
   on ``llc_wb``. A snoop that finds a line in the victim buffer before it is
   presented takes the line (with its data if M), and the eviction is dropped.
@@ -346,6 +348,44 @@ Tests
      - Random traffic, a reset of the whole system with traffic in flight,
        then random traffic again with every check. After the reset the golden
        memory restarts from the memory contents.
+   * - ``reset_traffic_3s``, ``reset_traffic_4s``
+     - 3, 4
+     - ``reset_traffic`` with three and four sockets. The test fails when no
+       read, eviction, snoop, completion or flit was open when the reset came.
+   * - ``epoch_random``
+     - 4
+     - Random traffic while every socket applies ``FILTER_EN`` 0 and 1 in
+       turn, six to nine times, each APPLY written as soon as the previous
+       flip has been read. Every read accepted after a flip to broadcast mode
+       and serialized before the next APPLY must snoop every other socket.
+       The test counts the lines that had a WbDirty accepted before a flip
+       and a read of the same socket accepted after it with the WbData not
+       yet sent, and the lines whose read was accepted before a flip and
+       still unfilled when another socket's read of the line was accepted
+       after it. Both counts must be above zero.
+   * - ``mask_random``
+     - 4
+     - Five rounds of random traffic with 60% of the reads to the conflict
+       set, each applying a random way mask of one to five ways (all eight
+       in the third round) under traffic. After a round that removed ways,
+       no filter holds an entry outside the mask. A mask may add and remove
+       ways in one APPLY. At least one sweep result must report a pinned
+       entry in the conflict set.
+   * - ``random_upgrade``
+     - 3
+     - ``random_3s`` with 500 reads per socket in each phase, where 20% of the
+       reads are RdOwn of a line the LLC holds in S. The line may be snooped
+       away while the upgrade is outstanding. At least one upgrade and one
+       snoop that finds such a line in S are required.
+   * - ``leave_random``
+     - 4
+     - Random traffic on every socket over links of 100 to 400 cycles.
+       Socket 3, which homes no memory, stops its reads and leaves while the
+       others keep reading, and must report ``DEPARTED`` with nothing open at
+       its LLC. The others then remove it, and no entry may name it after
+       their departure sweeps. It is reset alone, added back, and random
+       traffic on all four sockets follows. The test fails when no flit to
+       or from socket 3 was on a link when ``DEPARTED`` was read.
    * - ``selftest_fill``
      - 2
      - Checker self-test. Every 40th store is recorded with a wrong golden
@@ -366,7 +406,7 @@ Tests
        reported.
 
 Every test requires at least one fill, one snoop-set check and one request.
-The random tests and ``reset_traffic`` also require LLC snoops, replays, back-invalidations,
+The random tests and the ``reset_traffic`` tests also require LLC snoops, replays, back-invalidations,
 inclusion checks and memory checks, and ``victim_backinv`` requires
 back-invalidations. A count of zero fails the test.
 
