@@ -103,7 +103,7 @@ team's tools, and which step each one runs, are listed in
 | Local Private miss, `llc_req` handshake to `mem_req` valid | at most 6 cycles | 6 cycles | `make latency` |
 | Lookups per clock, 70% requests and 30% snoops, four sockets | at least 0.85 | 0.973 (seed 1) | `make throughput` |
 | Filtered snoops as a share of broadcast snoops, packet workload | at most 15% | 9.79% (seed 1) | `make snoop_ratio` |
-| Longest acceptance stop at a mode change | at most 32 cycles | missed, 144 cycles (seed 1) | `make mode_stop` |
+| Longest acceptance stop at a mode change | at most 32 cycles | missed, 188 cycles (seed 1) | `make mode_stop` |
 | Clock, ASAP7 slow corner | 600 MHz (1,667 ps) | missed, worst setup slack -191.9 ps after synthesis | `make synth` |
 
 The last `make synth` run gave a total negative slack of -93,710 ps over
@@ -136,8 +136,8 @@ The last `make synth` run gave a total negative slack of -93,710 ps over
   +38.3 ps in one run and -102.1 ps in the next, and the total negative
   slack -35,702 ps and -93,710 ps.
 - The mode-change target is missed: a filter enable stops `llc_req` for up to
-  144 cycles and the way-mask reduction that follows it for 90, while every
-  read tracker is busy with the load of the broadcast epoch. The stop is the
+  84 cycles and the way-mask reduction that follows it for 188, while the
+  read trackers are busy with the load of the broadcast epoch. The stop is the
   tracker pool being full, which the measurement counts as well. The request
   rate of the workload (40% of cycles) is a choice of the test, because the
   specification gives none.
