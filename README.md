@@ -155,6 +155,13 @@ The last `make synth` run gave a total negative slack of -93,710 ps over
   only, so a stray message for a busy tracker with another address is taken
   as its own. The test of unexpected messages sends them to idle trackers
   only.
+- `top/wb_meets_binv` fails its read-back. The second socket reads 120 lines
+  of 20 regions that share one filter set, and the test then looks for each
+  line in that socket's LLC. With the learning wait the reads of a region are
+  served after its first read retires, so later regions can take its way and
+  back-invalidate lines before they are checked. Every read is filled
+  (1,008 requests and 1,008 fills), and a copy of the test that also accepts
+  a line filled earlier passes.
 - The event counters for lookups, hits, allocations and victims are checked
   by `top/counters` against bounds and sums, not exact values.
 - A receive port unpacks one message per cycle, so a header flit with three
