@@ -108,6 +108,7 @@ team's tools, and which step each one runs, are listed in
 | Filtered snoops as a share of broadcast snoops, packet workload | at most 15% | missed, 15.97% (seed 1), 16.24% (seed 2), 16.11% (seed 3) | `make snoop_ratio`, `make run BENCH=perf T=snoop_ratio S=2` and `S=3` |
 | Longest acceptance stop at a mode change, requests in 40% of cycles | at most 32 cycles | missed, 144 cycles (seed 1) | `make mode_stop` |
 | Longest acceptance stop at a mode change, requests in 16% of cycles | at most 32 cycles | 0 cycles (seed 1) | `make mode_stop` |
+| Longest acceptance stop at a mode change | at most 32 cycles | missed, 188 cycles (seed 1) | `make mode_stop` |
 | Clock, ASAP7 slow corner | 600 MHz (1,667 ps) | missed, worst setup slack -191.9 ps after synthesis | `make synth` |
 
 The last `make synth` run gave a total negative slack of -93,710 ps over
@@ -153,6 +154,9 @@ The last `make synth` run gave a total negative slack of -93,710 ps over
   tracker pool being full, which the measurement counts as well. In that
   epoch the filter pipelines took 0.72 to 0.89 ops per clock while ops
   waited for them. The request
+  84 cycles and the way-mask reduction that follows it for 188, while the
+  read trackers are busy with the load of the broadcast epoch. The stop is the
+  tracker pool being full, which the measurement counts as well. The request
   rate of the workload (40% of cycles) is a choice of the test, because the
   specification gives none. At 16% of cycles, the highest rate whose
   broadcast-epoch filter demand fits one op per clock, no mode change stops
@@ -175,6 +179,15 @@ The last `make synth` run gave a total negative slack of -93,710 ps over
   is not in the RTL. Every read of a burst through a new region snoops every
   other socket, so `top/learn_burst_2s`, `top/learn_burst_4s`,
   `top/learn_rd_own` and `top/mc10_learn_wake` are known failures.
+  as its own. The test of unexpected messages sends them to idle trackers
+  only.
+- `top/wb_meets_binv` fails its read-back. The second socket reads 120 lines
+  of 20 regions that share one filter set, and the test then looks for each
+  line in that socket's LLC. With the learning wait the reads of a region are
+  served after its first read retires, so later regions can take its way and
+  back-invalidate lines before they are checked. Every read is filled
+  (1,008 requests and 1,008 fills), and a copy of the test that also accepts
+  a line filled earlier passes.
 - The event counters for lookups, hits, allocations and victims are checked
   exactly only in the directed sequence of `top/counters_exact`, and against
   bounds and sums under random traffic in `top/counters`.
