@@ -139,6 +139,7 @@ package aeg_ref_pkg;
   longint requests = 0;
   longint reads_issued = 0;
   longint fills_checked = 0;
+  int line_fills[MAX_SOCKS][line_t];
   longint ser_checked = 0;
   longint ser_violations_dropped = 0;
   longint replays = 0;
@@ -371,6 +372,7 @@ package aeg_ref_pkg;
   function automatic void fill(int sock, line_t addr, bit [1:0] st, data_t data, bit rd_own);
     data_t expect_data;
     fills_checked++;
+    line_fills[sock][addr]++;
     expect_data = gold(addr);
     if (data !== expect_data)
       error($sformatf("fill s%0d line=%h data mismatch, got %h.. expected %h..", sock, addr,

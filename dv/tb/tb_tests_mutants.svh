@@ -60,10 +60,20 @@
     check_inclusion("victims");
     check_memory(1);
 
-    // read every written line from the other socket
-    foreach (written[i]) if (!held[1].exists(written[i])) push_read(1, written[i], 0);
-    foreach (written[i]) wait_filled_any(1, written[i]);
-    drain("read back");
+    // read every written line from the other socket; its own filter set overflows too, so a
+    // line can be back-invalidated again before it is looked at, and the fill count is checked
+    begin
+      int fills_before[line_t];
+      foreach (written[i])
+        if (!held[1].exists(written[i]) && !fills_before.exists(written[i])) begin
+          fills_before[written[i]] = line_fills[1].exists(written[i]) ? line_fills[1][written[i]] : 0;
+          push_read(1, written[i], 0);
+        end
+      drain("read back");
+      foreach (fills_before[a])
+        if (!line_fills[1].exists(a) || line_fills[1][a] <= fills_before[a])
+          error($sformatf("s1 read of line=%h got no fill", a));
+    end
     flush_all();
     check_memory(0);
     test_counts = $sformatf("wb_meets_binv=%0d ", cov_wb_meets_binv);
