@@ -2,17 +2,21 @@ const
   SETS: 1;
   WAYS: 2;
   REGIONS: 3;
+  LINES: 1;
   REMOTES: 1;
   TRACKERS: 2;
   BUFFER: 4;
 
   -- configuration, set per run by run.sh
   SNOOPING: true;
+  PROGRESS: false;
 
   -- counterexample switches, every one false for the checked pipeline
   SEARCH_IN_P1: false;
   MARK_IN_P1: false;
   NO_WAKE_IN_FLIGHT: false;
+  LEARN_PARKS_ON_SLOT: false;
+  ONE_MERGE: false;
 
   -- the 256-cycle re-entry is left out so that a lost wake-up shows
   TIMEOUT_REENTRY: false;
@@ -21,17 +25,22 @@ type
   set_t: 0..SETS-1;
   way: 0..WAYS-1;
   region: 0..REGIONS-1;
+  line: 0..LINES-1;
   remote: 1..REMOTES;
   tracker: 0..TRACKERS-1;
   rstate: enum {RInv, RUnk, RShr, RPrv};
-  kind: enum {ORead, OEvict, OSnoop};
-  tstate: enum {TFree, TReady, TPipe, TParked, TWait, TFilled};
+  kind: enum {ORead, OEvict, OSnoop, OMerge};
+  tstate: enum {TFree, TReady, TPipe, TParked, TSlotParked, TWait,
+                TMergeReady, TMerging, TRemerge, TRemerging, TDone};
+
+  lines: array[line] of boolean;
+  remotes: array[remote] of boolean;
 
   entry: record
     st: rstate;
     tag: region;
-    presence: boolean;
-    sharers: array[remote] of boolean;
+    presence: lines;
+    sharers: remotes;
   end;
   row: array[way] of entry;
   mask: array[way] of boolean;
@@ -41,9 +50,12 @@ type
     k: kind;
     t: tracker;
     r: region;
+    l: line;
     c: remote;
+    second: boolean;
     data: row;
     pinned: mask;
+    learning: mask;
     in_slot: boolean;
     woken: boolean;
   end;
@@ -51,15 +63,20 @@ type
   tracker_rec: record
     st: tstate;
     r: region;
+    l: line;
     w: way;
-    snoops: array[remote] of boolean;
+    learn: boolean;
+    snoops: remotes;
+    present: remotes;
+    seen: remotes;
+    late: remotes;
     marked: boolean;
   end;
 
   slot_rec: record
     busy: boolean;
     tag: region;
-    presence: boolean;
+    presence: lines;
   end;
 
 var
@@ -75,15 +92,32 @@ var
   p3: op;
   trk: array[tracker] of tracker_rec;
   slot: slot_rec;
-  llc: array[region] of boolean;
-  holders: array[region] of array[remote] of boolean;
+  llc: array[region] of lines;
+  holders: array[region] of remotes;
   next_valid: boolean;
   next_set: set_t;
   next_row: row;
+  result_valid: boolean;
+  result_r: region;
+  result_c: remote;
+  stopped: boolean;
 
 function set_of(r: region): set_t;
 begin
   return r % SETS;
+end;
+
+-- a tracker that has looked up and not retired pins its way
+function looked_up(t: tracker): boolean;
+begin
+  return trk[t].st = TWait | trk[t].st = TMergeReady | trk[t].st = TMerging
+       | trk[t].st = TRemerge | trk[t].st = TRemerging | trk[t].st = TDone;
+end;
+
+-- merge results still owed to the entry
+function merging(t: tracker): boolean;
+begin
+  return trk[t].st = TMerging | trk[t].st = TRemerge | trk[t].st = TRemerging;
 end;
 
 -- newest contents of the set: P3's registered result, then the write buffer, then the macro
@@ -105,7 +139,21 @@ begin
     p[w] := false;
   end;
   for t: tracker do
-    if (trk[t].st = TWait | trk[t].st = TFilled) & set_of(trk[t].r) = s then
+    if looked_up(t) & set_of(trk[t].r) = s then
+      p[trk[t].w] := true;
+    end;
+  end;
+  return p;
+end;
+
+function learning_ways(s: set_t): mask;
+var p: mask;
+begin
+  for w: way do
+    p[w] := false;
+  end;
+  for t: tracker do
+    if looked_up(t) & set_of(trk[t].r) = s & trk[t].learn then
       p[trk[t].w] := true;
     end;
   end;
@@ -127,7 +175,9 @@ procedure empty_entry(var e: entry);
 begin
   undefine e;
   e.st := RInv;
-  e.presence := false;
+  for l: line do
+    e.presence[l] := false;
+  end;
   for c: remote do
     e.sharers[c] := false;
   end;
@@ -144,12 +194,14 @@ begin
   end;
 end;
 
-
 procedure search(var o: op);
 begin
-  if o.valid then
-    o.pinned := pinned_ways(set_of(o.r));
+  if o.valid & (o.k = ORead | o.k = OEvict) then
     o.in_slot := in_slot(o.r);
+  end;
+  if o.valid & o.k = ORead then
+    o.pinned := pinned_ways(set_of(o.r));
+    o.learning := learning_ways(set_of(o.r));
   end;
 end;
 
@@ -187,7 +239,8 @@ begin
 end;
 
 procedure stage3(o: op);
-var x: row; hit: boolean; hw: way; victim: way; found: boolean; best: 0..2; cost: 0..2;
+var x: row; hit: boolean; hw: way; victim: way; found: boolean; best: 0..LINES+1; cost: 0..LINES+1;
+    any: boolean;
 begin
   x := o.data;
   hit := false;
@@ -200,8 +253,7 @@ begin
 
   switch o.k
   case OSnoop:
-    -- sharer bits are kept only in Private and Shared, which no entry reaches here without merges
-    if hit & x[hw].st != RUnk then
+    if hit then
       x[hw].sharers[o.c] := true;
       if x[hw].st = RPrv then
         x[hw].st := RShr;
@@ -211,6 +263,10 @@ begin
       mark(o.r, o.c);
     end;
     holders[o.r][o.c] := true;
+    result_valid := true;
+    result_r := o.r;
+    result_c := o.c;
+
     for t: tracker do
       if trk[t].st = TWait & trk[t].r = o.r & !trk[t].snoops[o.c] & !trk[t].marked then
         error "read neither snooped nor marked";
@@ -219,9 +275,35 @@ begin
 
   case OEvict:
     if hit then
-      x[hw].presence := false;
+      x[hw].presence[o.l] := false;
     elsif o.in_slot then
-      slot.presence := false;
+      slot.presence[o.l] := false;
+    end;
+
+  case OMerge:
+    if hit then
+      for c: remote do
+        if o.second then
+          if trk[o.t].late[c] then
+            x[hw].sharers[c] := true;
+          end;
+        elsif trk[o.t].snoops[c] then
+          if trk[o.t].present[c] then
+            x[hw].sharers[c] := true;
+          elsif !trk[o.t].seen[c] then
+            x[hw].sharers[c] := false;
+          end;
+        end;
+      end;
+      any := exists c: remote do x[hw].sharers[c] end;
+      x[hw].st := (any) ? RShr : RPrv;
+    end;
+    any := exists c: remote do trk[o.t].late[c] end;
+    if !o.second & any & !ONE_MERGE then
+      trk[o.t].st := TRemerge;
+    else
+      trk[o.t].st := TDone;
+      undefine trk[o.t].late;
     end;
 
   case ORead:
@@ -229,13 +311,32 @@ begin
       retry(o);
       return;
     end;
+
+    -- another tracker is still learning this entry
+    if hit & x[hw].st = RUnk & o.learning[hw] then
+      if LEARN_PARKS_ON_SLOT & !o.woken then
+        trk[o.t].st := TSlotParked;
+      else
+        retry(o);
+      end;
+      return;
+    end;
+
     if !hit then
       -- victim: Invalid first, then fewest presence bits, lowest way on a tie
       found := false;
-      best := 2;
+      best := LINES + 1;
       for w: way do
         if !o.pinned[w] then
-          cost := (x[w].st = RInv) ? 0 : ((x[w].presence) ? 2 : 1);
+          cost := 0;
+          if x[w].st != RInv then
+            cost := 1;
+            for l: line do
+              if x[w].presence[l] then
+                cost := cost + 1;
+              end;
+            end;
+          end;
           if !found | cost < best then
             found := true;
             best := cost;
@@ -248,27 +349,34 @@ begin
         return;
       end;
       -- free-slot check in P3
-      if x[victim].st != RInv & x[victim].presence then
+      if best > 1 then
         if slot.busy then
           retry(o);
           return;
         end;
         slot.busy := true;
         slot.tag := x[victim].tag;
-        slot.presence := true;
+        slot.presence := x[victim].presence;
       end;
       empty_entry(x[victim]);
       x[victim].st := RUnk;
       x[victim].tag := o.r;
       hw := victim;
     end;
-    x[hw].presence := true;
+    x[hw].presence[o.l] := true;
 
     trk[o.t].st := TWait;
     trk[o.t].w := hw;
+    trk[o.t].learn := x[hw].st = RUnk;
     trk[o.t].marked := false;
     for c: remote do
+      trk[o.t].seen[c] := false;
       trk[o.t].snoops[c] := x[hw].st = RUnk | (x[hw].st = RShr & x[hw].sharers[c]);
+      for u: tracker do
+        if merging(u) & trk[u].r = o.r & trk[u].late[c] then
+          trk[o.t].snoops[c] := true;
+        end;
+      end;
       if holders[o.r][c] & !trk[o.t].snoops[c] then
         error "lookup misses a holder of the region";
       end;
@@ -281,10 +389,30 @@ begin
   next_row := x;
 end;
 
+-- trackers take a snoop from the result bus, a cycle after its P3
+procedure observe();
+begin
+  if result_valid then
+    for t: tracker do
+      if merging(t) & trk[t].r = result_r then
+        trk[t].late[result_c] := true;
+      elsif (trk[t].st = TWait | trk[t].st = TMergeReady) & trk[t].r = result_r then
+        trk[t].seen[result_c] := true;
+      end;
+    end;
+  end;
+  result_valid := false;
+  undefine result_r;
+  undefine result_c;
+end;
+
 procedure wake_parked(s: set_t; any_set: boolean);
 begin
   for t: tracker do
     if trk[t].st = TParked & (any_set | set_of(trk[t].r) = s) then
+      trk[t].st := TReady;
+    end;
+    if trk[t].st = TSlotParked & any_set then
       trk[t].st := TReady;
     end;
   end;
@@ -311,10 +439,19 @@ begin
   return n;
 end;
 
-function evict_in_flight(r: region): boolean;
+function evict_at(o: op; r: region; l: line): boolean;
 begin
-  return (p0.valid & p0.k = OEvict & p0.r = r) | (p1.valid & p1.k = OEvict & p1.r = r)
-       | (p2.valid & p2.k = OEvict & p2.r = r) | (p3.valid & p3.k = OEvict & p3.r = r);
+  return o.valid & o.k = OEvict & o.r = r & o.l = l;
+end;
+
+function evict_in_flight(r: region; l: line): boolean;
+begin
+  return evict_at(p0, r, l) | evict_at(p1, r, l) | evict_at(p2, r, l) | evict_at(p3, r, l);
+end;
+
+function line_busy(r: region; l: line): boolean;
+begin
+  return exists u: tracker do trk[u].st != TFree & trk[u].r = r & trk[u].l = l end;
 end;
 
 startstate
@@ -332,6 +469,10 @@ begin
   next_valid := false;
   undefine next_set;
   undefine next_row;
+  result_valid := false;
+  undefine result_r;
+  undefine result_c;
+  stopped := false;
   clear_op(p0);
   clear_op(p1);
   clear_op(p2);
@@ -343,7 +484,9 @@ begin
   undefine slot;
   slot.busy := false;
   for r: region do
-    llc[r] := false;
+    for l: line do
+      llc[r][l] := false;
+    end;
     for c: remote do
       holders[r][c] := false;
     end;
@@ -351,22 +494,39 @@ begin
 end;
 
 -- llc read accepted into a tracker, behind any eviction of its line
-ruleset t: tracker; r: region do
+ruleset t: tracker; r: region; l: line do
   rule "accept read"
     trk[t].st = TFree
-    & !llc[r]
-    & !evict_in_flight(r)
-    & forall u: tracker do trk[u].st = TFree | trk[u].r != r end
+    & !stopped
+    & !llc[r][l]
+    & !evict_in_flight(r, l)
+    & !line_busy(r, l)
   ==>
   begin
     trk[t].st := TReady;
     trk[t].r := r;
+    trk[t].l := l;
   end;
+end;
+
+-- no new reads, evictions or snoops from here on, so drain cannot lean on new traffic
+rule "stop traffic"
+  PROGRESS & !stopped
+==>
+begin
+  stopped := true;
+end;
+
+rule "resume traffic"
+  stopped & forall t: tracker do trk[t].st = TFree end
+==>
+begin
+  stopped := false;
 end;
 
 ruleset t: tracker do
   rule "timeout re-entry"
-    TIMEOUT_REENTRY & trk[t].st = TParked
+    TIMEOUT_REENTRY & (trk[t].st = TParked | trk[t].st = TSlotParked)
   ==>
   begin
     trk[t].st := TReady;
@@ -385,13 +545,20 @@ ruleset t: tracker do
         trk[t].snoops[x] := true;
       end;
     else
-      trk[t].st := TFilled;
-      llc[trk[t].r] := true;
+      llc[trk[t].r][trk[t].l] := true;
+      for x: remote do
+        trk[t].present[x] := trk[t].snoops[x] & holders[trk[t].r][x];
+      end;
+      if trk[t].learn | exists x: remote do trk[t].snoops[x] end then
+        trk[t].st := TMergeReady;
+      else
+        trk[t].st := TDone;
+      end;
     end;
   end;
 
   rule "retire"
-    trk[t].st = TFilled
+    trk[t].st = TDone
   ==>
   var s: set_t;
   begin
@@ -408,7 +575,9 @@ rule "slot release"
 ==>
 begin
   wake_in_flight(0, true);
-  llc[slot.tag] := false;
+  for l: line do
+    llc[slot.tag][l] := false;
+  end;
   undefine slot;
   slot.busy := false;
   wake_parked(0, true);
@@ -426,30 +595,33 @@ begin
 end;
 
 -- at most one eviction and one snoop in the pipeline at a time
-function offer_ok(src: 0..TRACKERS+REGIONS+REGIONS*REMOTES): boolean;
-var r: region;
+function offer_ok(src: 0..TRACKERS+REGIONS*LINES+REGIONS*REMOTES): boolean;
+var r: region; l: line;
 begin
-  if src = TRACKERS + REGIONS + REGIONS * REMOTES then
+  if src = TRACKERS + REGIONS * LINES + REGIONS * REMOTES then
     return true;
   end;
   if stalled() then
     return false;
   end;
   if src < TRACKERS then
-    return trk[src].st = TReady;
-  elsif src < TRACKERS + REGIONS then
-    r := src - TRACKERS;
-    return llc[r] & !kind_in_flight(OEvict) & forall u: tracker do trk[u].st = TFree | trk[u].r != r end;
+    return trk[src].st = TReady | trk[src].st = TMergeReady | trk[src].st = TRemerge;
+  elsif stopped then
+    return false;
+  elsif src < TRACKERS + REGIONS * LINES then
+    r := (src - TRACKERS) / LINES;
+    l := (src - TRACKERS) % LINES;
+    return llc[r][l] & !kind_in_flight(OEvict) & !line_busy(r, l);
   end;
   return SNOOPING & !kind_in_flight(OSnoop);
 end;
 
--- one clock, src picks the op offered to P0 (a read, an eviction, a snoop or none)
-ruleset src: 0..TRACKERS+REGIONS+REGIONS*REMOTES do
+-- one clock, src picks the op offered to P0 (a read or merge of a tracker, an eviction, a snoop or none)
+ruleset src: 0..TRACKERS+REGIONS*LINES+REGIONS*REMOTES do
   rule "clock"
     offer_ok(src)
   ==>
-  var offered: op; stall: boolean; r: region; c: remote;
+  var offered: op; stall: boolean; r: region; l: line; c: remote;
   begin
     stall := stalled();
     next_valid := false;
@@ -458,27 +630,46 @@ ruleset src: 0..TRACKERS+REGIONS+REGIONS*REMOTES do
     clear_op(offered);
     if src < TRACKERS then
       offered.valid := true;
-      offered.k := ORead;
       offered.t := src;
       offered.r := trk[src].r;
       offered.woken := false;
-      trk[src].st := TPipe;
-    elsif src < TRACKERS + REGIONS then
-      r := src - TRACKERS;
+      if trk[src].st = TReady then
+        offered.k := ORead;
+        offered.l := trk[src].l;
+        trk[src].st := TPipe;
+      else
+        offered.k := OMerge;
+        offered.second := trk[src].st = TRemerge;
+        if trk[src].st = TMergeReady then
+          trk[src].st := TMerging;
+          for x: remote do
+            trk[src].late[x] := false;
+          end;
+        else
+          trk[src].st := TRemerging;
+        end;
+      end;
+    elsif src < TRACKERS + REGIONS * LINES then
+      r := (src - TRACKERS) / LINES;
+      l := (src - TRACKERS) % LINES;
       offered.valid := true;
       offered.k := OEvict;
       offered.r := r;
+      offered.l := l;
       offered.woken := false;
-      llc[r] := false;
-    elsif src < TRACKERS + REGIONS + REGIONS * REMOTES then
-      r := (src - TRACKERS - REGIONS) / REMOTES;
-      c := (src - TRACKERS - REGIONS) % REMOTES + 1;
+      llc[r][l] := false;
+    elsif src < TRACKERS + REGIONS * LINES + REGIONS * REMOTES then
+      r := (src - TRACKERS - REGIONS * LINES) / REMOTES;
+      c := (src - TRACKERS - REGIONS * LINES) % REMOTES + 1;
       offered.valid := true;
       offered.k := OSnoop;
       offered.r := r;
       offered.c := c;
       offered.woken := false;
     end;
+
+    -- a merge accepted now was built without the snoop on the result bus
+    observe();
 
     -- stage work on registered state
     stage2(p2);
@@ -532,16 +723,16 @@ begin
   return x[w];
 end;
 
-function recorded(r: region): boolean;
+function recorded(r: region; l: line): boolean;
 var e: entry;
 begin
   for w: way do
     e := current(set_of(r), w);
-    if e.st != RInv & e.tag = r & e.presence then
+    if e.st != RInv & e.tag = r & e.presence[l] then
       return true;
     end;
   end;
-  return slot.busy & slot.tag = r & slot.presence;
+  return slot.busy & slot.tag = r & slot.presence[l];
 end;
 
 function pin_held(t: tracker): boolean;
@@ -570,20 +761,34 @@ begin
   return true;
 end;
 
+function wake_pending(t: tracker): boolean;
+begin
+  return TIMEOUT_REENTRY | slot.busy
+       | (trk[t].st = TParked
+          & exists u: tracker do looked_up(u) & set_of(trk[u].r) = set_of(trk[t].r) end);
+end;
+
 -- properties
 
 invariant "inclusion"
-  forall r: region do llc[r] -> recorded(r) end;
+  forall r: region do forall l: line do llc[r][l] -> recorded(r, l) end end;
 
 invariant "pinned entry kept"
-  forall t: tracker do (trk[t].st = TWait | trk[t].st = TFilled) -> pin_held(t) end;
+  forall t: tracker do looked_up(t) -> pin_held(t) end;
 
 invariant "one record per region"
   forall s: set_t do single_record(s) end;
 
 invariant "parked read has a wake-up"
-  forall t: tracker do
-    trk[t].st = TParked
-    -> (TIMEOUT_REENTRY | slot.busy
-        | exists u: tracker do (trk[u].st = TWait | trk[u].st = TFilled) & set_of(trk[u].r) = set_of(trk[t].r) end)
-  end;
+  forall t: tracker do (trk[t].st = TParked | trk[t].st = TSlotParked) -> wake_pending(t) end;
+
+-- a read waits for the learning lookup of another tracker of its region
+cover "learning wait"
+  LINES = 1
+  | exists t: tracker do exists u: tracker do
+      (trk[t].st = TParked | trk[t].st = TSlotParked)
+      & looked_up(u) & trk[u].learn & trk[u].r = trk[t].r
+    end end;
+
+liveness "drain"
+  !PROGRESS | (stopped & forall t: tracker do trk[t].st = TFree end);

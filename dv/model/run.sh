@@ -58,7 +58,7 @@ check() {
   seconds=$(( $(date +%s) - start ))
   states=$(sed -n 's/^[[:space:]]*\([0-9][0-9]*\) states, .*/\1/p' "$build/$name.log" | tail -n 1)
   if [ -z "$states" ]; then
-    states=$(sed -n 's/^[[:space:]]*\([0-9][0-9]*\) states explored.*/\1/p' "$build/$name.log" | tail -n 1)
+    states=$(sed -n 's/.*[^0-9]\([0-9][0-9]*\) states explored.*/\1/p' "$build/$name.log" | tail -n 1)
     states="${states:-unknown} (partial)"
   fi
 
@@ -83,7 +83,7 @@ check() {
 
 # name, model, constants, expected error (- for none)
 runs="msg_one aeg_msg CONFIG=1,READS=1,PROGRESS=false -
-pipe_reads aeg_pipe SNOOPING=false,TRACKERS=2 -
+pipe_reads aeg_pipe SNOOPING=false,TRACKERS=2,PROGRESS=true -
 msg_race aeg_msg CONFIG=2,READS=2,PROGRESS=false -
 mc9_wb_present aeg_msg CONFIG=1,READS=1,PROGRESS=false,WB_REGION_PRESENT=false snoop set misses
 mc2_given aeg_msg CONFIG=1,READS=1,PROGRESS=false,GIVEN_MARK=false stale|last write|two dirty
@@ -91,10 +91,17 @@ msg_backinv aeg_msg CONFIG=3,READS=1,PROGRESS=false -
 mc1_llc_order aeg_msg CONFIG=3,READS=1,PROGRESS=false,LLC_LINE_ORDER=false stale|last write
 msg_leave aeg_msg CONFIG=4,READS=1,PROGRESS=false -
 mc4_flush aeg_msg CONFIG=4,READS=1,PROGRESS=false,FLUSH_AFTER_READS=false departed socket holds nothing
-msg_epoch aeg_msg CONFIG=5,READS=1,PROGRESS=false -
-pipe_snoop aeg_pipe SNOOPING=true,TRACKERS=1 -
+msg_epoch aeg_msg CONFIG=5,READS=1,PROGRESS=true -
+pipe_snoop aeg_pipe SNOOPING=true,TRACKERS=1,PROGRESS=false -
+pipe_learn aeg_pipe SNOOPING=false,TRACKERS=2,LINES=2,REGIONS=2,WAYS=1,PROGRESS=true -
+pipe_learn_ways aeg_pipe SNOOPING=false,TRACKERS=2,LINES=2,REGIONS=2,WAYS=2,PROGRESS=true -
+pipe_race aeg_pipe SNOOPING=true,TRACKERS=2,LINES=2,REGIONS=1,WAYS=1,PROGRESS=true -
+pipe_race_victim aeg_pipe SNOOPING=true,TRACKERS=2,LINES=1,REGIONS=2,WAYS=1,PROGRESS=true -
 mc6_search_p1 aeg_pipe SNOOPING=false,TRACKERS=2,SEARCH_IN_P1=true pinned entry kept|inclusion
 mc8_wake aeg_pipe SNOOPING=false,TRACKERS=2,NO_WAKE_IN_FLIGHT=true parked read has a wake-up
+mc7_mark_p1 aeg_pipe SNOOPING=true,TRACKERS=1,MARK_IN_P1=true neither snooped nor marked|misses a holder
+mc10_learn_park aeg_pipe SNOOPING=false,TRACKERS=2,LINES=2,REGIONS=2,WAYS=1,LEARN_PARKS_ON_SLOT=true parked read has a wake-up
+mc11_one_merge aeg_pipe SNOOPING=true,TRACKERS=1,ONE_MERGE=true misses a holder
 mc3_home_write aeg_msg CONFIG=2,READS=2,PROGRESS=false,HOME_WRITES_DIRTY=false stale|last write|granted M
 mc5_init aeg_msg CONFIG=4,READS=1,PEER_ANSWERS_INIT=false join again"
 [ "${MODEL_COUNTEREXAMPLES:-1}" = 1 ] || runs=$(echo "$runs" | grep -v '^mc')
