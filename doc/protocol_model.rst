@@ -83,35 +83,83 @@ in the whole system at a time.
      - Y read, owned and stored by sockets 1 and 2
      - writebacks, filter enable switched by socket 1
 
-The liveness properties (drain and rejoin) are switched off by the constant ``PROGRESS`` in
-every configuration. Rumur proves them in a pass after the search, and in ``msg_one`` with the
-filter switch still included that pass had proved fewer than 1% of about 906,000 states after
-100 s on one thread, following a search of about 930,000 states. Deadlock is still checked in
-every run by the stuttering check. Only the ``PEER_ANSWERS_INIT`` run keeps them on, because
-its fault shows only as a socket that can never join again.
+The liveness properties (drain and rejoin) are switched on by the constant ``PROGRESS``. Rumur
+proves them in a pass after the search, which is affordable only for small state spaces. In
+``msg_one`` with the filter switch still included that pass had proved fewer than 1% of about
+906,000 states after 100 s on one thread, following a search of about 930,000 states. They are
+therefore on only in ``msg_epoch`` (drain) and in the ``PEER_ANSWERS_INIT`` run (drain and
+rejoin), whose fault shows only as a socket that can never join again. Deadlock is still
+checked in every run by the stuttering check.
 
 Pipeline model
 --------------
 
-The pipeline model is one bank with one set of two ways and three regions of one line, so every
-read miss needs a victim. It has up to two read trackers, one back-invalidation slot, a write
-buffer of four rows and one remote socket that snoops. The ``clock`` rule is one clock. It offers P0 a read
-of a ready tracker, an EvictClean of a line in the LLC, a snoop, or nothing. Fills, retirements
-and the release of the slot are rules of their own that fire between clocks, and each is compared
-with the ops in P0 to P3 as it fires.
+The pipeline model is one bank with one set. The constants ``WAYS``, ``REGIONS`` and ``LINES``
+size the set and the regions, and a configuration with more regions than ways needs a victim
+for every new region. It has up to two read trackers, one back-invalidation slot, a write buffer
+of four rows and one remote socket that snoops. The ``clock`` rule is one clock. It offers P0 a
+read or a probe merge of a tracker, an EvictClean of a line in the LLC, a snoop, or nothing.
+Fills, retirements and the release of the slot are rules of their own that fire between clocks,
+and each is compared with the ops in P0 to P3 as it fires. In runs that check drain, a
+``stop traffic`` rule may fire in any state and blocks new reads, evictions and snoops until every
+tracker is free. Without it, new traffic could free a read that nothing else would wake, and
+the drain check would pass.
+
+A read whose tracker is marked drops its fill and is sent again with every remote socket in its
+snoop set. Otherwise the fill installs the line and records the region-present bit of each
+snooped socket, which is 1 when that socket holds a line of the region at the fill. A tracker
+that found the entry Unknown, allocated it or snooped any socket then issues a probe merge, and
+a tracker retires at the result of its last merge. The merge applies the rule of the
+specification with the snoops that the tracker observed on the result bus before the merge was
+accepted. Snoops whose result comes later, up to the merge's own P3, are collected and set
+present by a second merge, and every read of the region adds them to its snoop set until that
+merge's P3. The remote socket never drops a line, so a socket that has once been snooped stays
+a holder of the region.
+
+A read that hits an Unknown entry waits while another tracker that found that entry Unknown or
+allocated it has not retired. P2 takes a learn mask of such ways from the trackers next to the
+pin mask, and in P3 the read gets Retry with no hit, no presence bit and no allocation. It parks
+unless a retirement in its set or a slot release happened while it was in P0 to P3, and it is
+woken by the next retirement in its set or slot release.
 
 .. list-table:: Pipeline model configurations
    :header-rows: 1
 
    * - run
      - read trackers
+     - ways, regions, lines per region
      - snoops
+     - drain checked
    * - ``pipe_reads``
      - 2
+     - 2, 3, 1
      - none
+     - yes
    * - ``pipe_snoop``
      - 1
+     - 2, 3, 1
      - from the remote socket, one in P0 to P3 at a time
+     - no
+   * - ``pipe_learn``
+     - 2
+     - 1, 2, 2
+     - none
+     - yes
+   * - ``pipe_learn_ways``
+     - 2
+     - 2, 2, 2
+     - none
+     - yes
+   * - ``pipe_race``
+     - 2
+     - 1, 1, 2
+     - as in ``pipe_snoop``
+     - yes
+   * - ``pipe_race_victim``
+     - 2
+     - 1, 2, 1
+     - as in ``pipe_snoop``
+     - yes
 
 .. list-table::
    :header-rows: 1
@@ -124,9 +172,13 @@ with the ops in P0 to P3 as it fires.
      - macro read of the set (its result is not kept, because P2 reads the same row)
    * - P2
      - newest row from P3's registered result, then the write buffer, then the macro;
-       pinned-way search and slot search
+       pinned-way, learn and slot searches
    * - P3
-     - next state, victim, free-slot check, tracker record, replay marks, result register
+     - next state, victim, free-slot check, learning wait, tracker record, replay marks,
+       probe merge, result register
+   * - result
+     - trackers record the snoop that was in P3 the cycle before, as observed or, while their
+       merge is in flight, for the second merge
    * - write buffer
      - takes P3's registered result one cycle later, writes the macro in a cycle with no P1 read
 
@@ -169,10 +221,19 @@ Properties
      - no two ways and no way and slot hold the same region
    * - no lost wake-up
      - pipeline
-     - a parked read always has a pinning tracker in its set or a busy slot
+     - a parked read always has a pinning tracker in its set or a busy slot, and a read parked
+       for a slot always has a busy slot
+   * - learning wait reached
+     - pipeline
+     - in every run with two lines per region, some state has a read parked while another
+       tracker learns its region (a rumur cover property)
    * - drain
      - message
      - from every state, a state with every tracker and slot free can be reached
+   * - drain
+     - pipeline
+     - from every state, once new reads, evictions and snoops stop, a state with every tracker
+       free can be reached
    * - rejoin
      - message
      - in ``msg_leave``, from every state, a state where socket 2 is a member can be reached
@@ -230,6 +291,14 @@ the value shown, and ``run.sh`` flips one switch at a time.
      - false
      - wake events are not compared with the ops in P0 to P3
      - parked read with no wake-up
+   * - ``LEARN_PARKS_ON_SLOT``
+     - false
+     - the learning wait is reported as a slot park, so the read waits only for a slot release
+     - parked read with no wake-up
+   * - ``ONE_MERGE``
+     - false
+     - no second merge, and the snoops seen during the merge are dropped at its result
+     - lookup misses a holder
 
 Protocol rules
 --------------
@@ -275,6 +344,9 @@ The models needed the following rules, which the specification must state.
    stays blocked at its home until the SnpInv is answered, and that answer takes the line and
    any writeback data of it, so no later read of that line is served while the copy exists.
    The message model found both states in ``msg_race`` and its invariant exempts them.
+#. A tracker records a snoop from the result bus, one cycle after the snoop's P3. A merge
+   accepted in the cycle that a snoop's result is on the bus was built without it, so that snoop
+   counts as seen during the merge and is set by the second merge.
 
 What the models leave out
 -------------------------
@@ -286,8 +358,12 @@ The message model was cut to shorten its run. Every cut is listed here.
   filter switch, and those flows are checked with one read in flight in the whole system.
   Region 1 is never written, Z is never written or owned, and socket 0 never touches Y, so
   socket 0 takes part as a home and as a reader of Z only.
-* The drain and rejoin properties are checked only in the ``PEER_ANSWERS_INIT`` run (see the
-  configurations above).
+* Drain is checked only in ``msg_epoch`` and the ``PEER_ANSWERS_INIT`` run, and rejoin only in
+  the latter (see the configurations above). Traffic is never stopped there, so the drained
+  state may be reached with the help of new requests.
+* The learning wait never applies, because each socket has one read tracker. The wait delays a
+  lookup and changes nothing in the filter, and a lookup can already be delayed without bound in
+  the model, so the ownership, data and snoop-set properties cover it as such a delay.
 * One read tracker and one writeback tracker per socket, and at most two read trackers busy in
   the whole system at a time.
 * The filter of each socket is one set of one way, so the two regions always compete for it.
@@ -304,30 +380,47 @@ The message model was cut to shorten its run. Every cut is listed here.
 * The victim buffer of the LLC and the held snoop response of a presented WbDirty are not
   modeled, because evictions are accepted in the same step as they are made.
 
-The pipeline model leaves out probe merges, SnpInv presence clearing, sweeps, the mode and epoch
-carried from P0, and the 256-cycle timeout (so that a lost wake-up shows as an error). It has one
-set, so the second set and the ops that pass between sets are not exercised, and only the newest
-row of the write buffer is kept, which is the only one a read of that set can see. At most one
-snoop and one EvictClean are in P0 to P3 at a time. Snoops are offered only with a single read
-tracker (``pipe_snoop``), and two trackers only without snoops (``pipe_reads``), so a snoop is
-never checked against two reads in flight.
+The pipeline model leaves out SnpInv presence clearing, sweeps, set reservations and their
+release wake, departures, the mode and epoch carried from P0 (so broadcast mode, where the
+learning wait does not apply), and the 256-cycle timeout (so that a lost wake-up shows as an
+error). It has one set, so the second set and the ops that pass between sets are not exercised,
+and only the newest row of the write buffer is kept, which is the only one a read of that set
+can see. Trackers take their lookup and merge results in P3, so the cycle between the result bus
+and the tracker record, which the filter closes by adding the result-bus op to its P2 answers,
+is not modeled. A tracker starts to record observed snoops at its lookup, which clears no more
+sharer bits than recording from its allocation. Every read that snooped issues a merge, a
+superset of the merges that can change the entry. At most one snoop and one EvictClean are in P0
+to P3 at a time.
+
+No configuration holds two trackers, snoops and victims with lines of two regions at once.
+``pipe_race`` has two trackers and snoops in one region of two lines, so it checks the learning
+wait and the second merge against snoops with no replacement, and ``pipe_race_victim`` checks
+two trackers against snoops and victims with regions of one line, where the learning wait
+cannot occur. Two ways with three regions of two lines and two trackers did not finish within
+the limit, even without snoops. The snoop run with one tracker (``pipe_snoop``) is too large for
+the drain pass.
 
 Results
 -------
 
-The table gives the runs of ``dv/model/run.sh`` with one thread each (``MODEL_THREADS=1``), up
-to three at a time, on a shared 8-core machine whose load average stayed above 25. The checked
-``msg_race`` ran with two threads. ``make model`` runs the same list one after the other with
-three threads each. Run end to end with the final files, it passed: every configuration
-searched in full with no error and every switch except ``MARK_IN_P1`` found its error, in 16.7
-minutes in all (``msg_race`` 3,487,917 states in 122 s, the longest, and ``HOME_WRITES_DIRTY``
-1,590,704 states in 50 s). ``msg_race`` and the
-``HOME_WRITES_DIRTY`` and ``WB_REGION_PRESENT`` runs were made after the exemption of rule 16
-was widened to writeback data. Some of the other runs were made before that change, which only
-removes states from the snoop-set check, so a pass stays a pass, and none of their errors is a
-snoop-set error.
+The table gives the last ``make model`` run, with every run three threads wide and one after the
+other, on a shared 8-core machine whose load average stayed between 78 and 100. The switch runs
+stop at their first error, so their state counts depend on the order in which the threads
+search. ``msg_race`` and ``msg_leave`` reached the 300 s limit in that run, so ``make model``
+failed. Their model is unchanged since the previous ``make model`` run, which passed with
+``msg_race`` at 3,487,917 states in 122 s and ``msg_leave`` within the limit. ``msg_leave`` was
+stopped with two states left in its queue, out of
+1,717,344 in a full search. A second run of ``msg_race``, started beside the end of that
+``make model``, had searched 970,000 states after 151 s and was stopped. Both runs were then
+started together at a load average near 60, and after 136 s ``msg_race`` had searched 780,000
+states and ``msg_leave`` 620,000, so they were stopped as well. Both runs must be repeated on a
+quieter machine before the message model counts as checked again.
 
-.. list-table:: Model runs
+Every other configuration passed and every switch found its error, MC-1 to MC-11, so MC-7 is
+now confirmed in the pipeline model. The whole ``make model`` run took 46 minutes, of which the searches
+took 20 minutes and translation and compiling the rest.
+
+.. list-table:: Model runs (``make model``)
    :header-rows: 1
 
    * - run
@@ -336,64 +429,92 @@ snoop-set error.
      - verdict
    * - ``msg_one``
      - 463,297
-     - 57 s
+     - 79 s
      - no error
    * - ``msg_race``
-     - 3,487,917
-     - 182 s (two threads)
-     - no error
+     - 2,020,000 when stopped
+     - 300 s
+     - time limit reached (3,487,917 states in 122 s in the previous run)
    * - ``msg_backinv``
      - 226,756
-     - 27 s
+     - 33 s
      - no error
    * - ``msg_leave``
-     - 1,717,344
-     - 235 s
-     - no error
+     - 1,710,000 when stopped
+     - 300 s
+     - time limit reached, 2 states left in the queue
    * - ``msg_epoch``
      - 14,474
-     - 2 s
-     - no error
+     - 4 s
+     - no error, drain proved
    * - ``pipe_reads``
-     - 116,317
-     - 2 s
-     - no error
+     - 428,558
+     - 32 s
+     - no error, drain proved
    * - ``pipe_snoop``
-     - 1,254,937
-     - 30 s
+     - 3,508,470
+     - 159 s
      - no error
+   * - ``pipe_learn``
+     - 382,202
+     - 20 s
+     - no error, drain proved
+   * - ``pipe_learn_ways``
+     - 369,818
+     - 29 s
+     - no error, drain proved
+   * - ``pipe_race``
+     - 117,272
+     - 11 s
+     - no error, drain proved
+   * - ``pipe_race_victim``
+     - 718,658
+     - 63 s
+     - no error, drain proved
    * - ``LLC_LINE_ORDER`` false (``msg_backinv``)
-     - 36,838
-     - 6 s
+     - 79,184
+     - 10 s
      - MC-1 found, stale fill
    * - ``GIVEN_MARK`` false (``msg_one``)
-     - 46,657
-     - 3 s
+     - 45,777
+     - 4 s
      - MC-2 found, stale fill
    * - ``HOME_WRITES_DIRTY`` false (``msg_race``)
-     - 1,816,956
-     - 196 s
+     - 1,117,136
+     - 106 s
      - MC-3 found, stale fill
    * - ``FLUSH_AFTER_READS`` false (``msg_leave``)
-     - 1,794
-     - 0 s
+     - 4,839
+     - 1 s
      - MC-4 found, departed socket holds a line
    * - ``PEER_ANSWERS_INIT`` false (``msg_leave``, drain and rejoin on)
      - 192,700
-     - 52 s
+     - 61 s
      - MC-5 found, socket 2 can never join again
    * - ``WB_REGION_PRESENT`` false (``msg_one``)
-     - 9,235
+     - 2,943
      - 0 s
      - MC-9 found, snoop set misses a holder
    * - ``SEARCH_IN_P1`` true (``pipe_reads``)
-     - 26,101
+     - 18,504
      - 0 s
      - MC-6 found, pinned entry kept
+   * - ``MARK_IN_P1`` true (``pipe_snoop``)
+     - 100,044
+     - 5 s
+     - MC-7 found, read neither snooped nor marked
    * - ``NO_WAKE_IN_FLIGHT`` true (``pipe_reads``)
-     - 42,685
+     - 37,094
      - 1 s
      - MC-8 found, parked read with no wake-up
+   * - ``LEARN_PARKS_ON_SLOT`` true (``pipe_learn``)
+     - 1,031
+     - 0 s
+     - MC-10 found, parked read with no wake-up
+   * - ``ONE_MERGE`` true (``pipe_snoop``)
+     - 43,807
+     - 1 s
+     - MC-11 found, lookup misses a holder
 
 The first ``msg_race`` runs stopped with "snoop set misses a holder of the region" at 226,112
 and then 352,173 states. In both, a socket held Y while the SnpInv of another socket's RdOwn
@@ -410,9 +531,7 @@ the sockets involved. The testbench must hold every step until the one before ha
 A scenario marked found was reached by its switch run in the configuration named under
 Results, which ended with the error given there. The scenarios are written from the design
 review and the protocol rules, and the model traces reach the same faults with the sockets of
-their configuration. MC-7 cannot be found by the pipeline model as it stands, because without
-probe merges no entry leaves Unknown, so every lookup snoops the remote socket. Probe merges were
-not added to the pipeline model, so MC-7 is still unconfirmed.
+their configuration.
 
 MC-1 (``LLC_LINE_ORDER``, found). Snoop and BackInv for one line answered out of order.
 
@@ -464,13 +583,16 @@ MC-6 (``SEARCH_IN_P1``, found). Pin search in P1 misses the pin of the op ahead.
    slot while Y's read is outstanding.
 #. The testbench must see Y's entry kept, and W's read choose way 1 or retry.
 
-MC-7 (``MARK_IN_P1``, unconfirmed, not reachable in the model). Mark ahead of the snoop's own lookup.
+MC-7 (``MARK_IN_P1``, found). Mark ahead of the snoop's own lookup.
 
 #. R is Private at A, and A's RdShared Y is in P2.
 #. A snoop for Z in R from C is in P1 and, with the early mark, marks nothing.
 #. A's read reads Private in P3 and goes unsnooped. The snoop's P3 then records C.
 #. The home serves C, then A. Both must not end in E. The correct pipeline marks A in the
    snoop's P3 and replays it.
+
+The model trace makes R Private at A through a read whose merge found the remote socket absent,
+evicts the line, and then offers the read and the snoop one cycle apart.
 
 MC-8 (``NO_WAKE_IN_FLIGHT``, found). Lost wake-up.
 
@@ -487,6 +609,26 @@ MC-9 (``WB_REGION_PRESENT``, found). Region-present bit blind to writeback data.
 #. B's probe merge clears A's sharer bit and R becomes Private at B.
 #. B sends RdOwn Y unsnooped while A's tracker still holds the dirty data. The home must see
    A in the snoop set.
+
+MC-10 (``LEARN_PARKS_ON_SLOT``, found). Learning wait with no wake-up.
+
+#. A has no entry for R and no back-invalidation slot is busy. A's RdShared Y misses and
+   allocates R as Unknown.
+#. While Y's tracker is outstanding, A's RdShared Z looks up, hits the Unknown entry and gets
+   Retry with no hit.
+#. Y's read completes, its merge makes R Private, and it retires.
+#. The testbench must see Z re-enter at Y's retirement and go to the home unsnooped, without
+   waiting for the 256-cycle timeout.
+
+MC-11 (``ONE_MERGE``, found). Snoop during the probe merge.
+
+#. A has no entry for R. A's RdShared Y allocates R as Unknown and snoops B and C, which hold
+   no line of R, so the completion's region-present vector is empty.
+#. A's merge is accepted. Before its result, a SnpShared for Z in R from C passes A's pipeline
+   and sets C's sharer bit, and C's read of Z completes.
+#. The merge result clears C's bit and leaves R Private.
+#. A must issue a second merge that sets C again, and until its result every read of R at A
+   must snoop C. A's RdOwn Z after the merge must snoop C, which holds Z.
 
 Design review coverage
 ----------------------
@@ -508,7 +650,7 @@ Design review coverage
      - same-set stall, P2 searches, ``SEARCH_IN_P1``, MC-6 (found)
    * - DR-04
      - pipeline
-     - ``MARK_IN_P1``, MC-7 (unconfirmed, needs probe merges in the model)
+     - ``MARK_IN_P1``, MC-7 (found)
    * - DR-05
      - pipeline
      - ``NO_WAKE_IN_FLIGHT``, MC-8 (found), with the timeout left out
