@@ -162,11 +162,14 @@ The last `make synth` run gave a total negative slack of -93,710 ps over
   by `top/counters` against bounds and sums, not exact values.
 - A receive port unpacks one message per cycle, so a header flit with three
   messages holds the port for three cycles.
-- `make model` passes (seven configurations searched in full, eight of the
-  nine counterexample switches found), but the models leave parts out
-  (`doc/protocol_model.rst`). The pipeline model has no probe merges, so
-  MC-7 (the replay mark taken ahead of the snoop's own lookup) is not
-  reachable there. The liveness properties (drain and rejoin) are checked
-  only in the lone-reset run, and deadlock by the stuttering check.
+- `make model` failed in its last run because `msg_race` and `msg_leave`
+  reached the 300 s limit at a machine load average near 90. Their model is
+  unchanged since the run before, which passed. Every pipeline
+  configuration passed and all eleven counterexample switches (MC-1 to
+  MC-11) were found. The models leave parts out (`doc/protocol_model.rst`).
+  Set reservations are in neither model, no pipeline run holds two
+  trackers, snoops and victims with two-line regions at once, drain is
+  checked in `msg_epoch` and in every pipeline run but `pipe_snoop`, and
+  rejoin only in the lone-reset run.
 - Six of the thirty planted faults survive the tests, and no equivalence
   proof has been run for the three judged equivalent (`doc/mutants.rst`).
