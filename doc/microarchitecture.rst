@@ -176,10 +176,22 @@ acknowledge, and allocation prefers trackers with no tag outstanding.
 written into the line buffer, which has one write port. A read and a
 writeback of one line offered in the same cycle are ordered read first.
 
-Every round-robin pick of the unit is the library's masked pick
-(``aeg_rr_pick``). A writeback's search result is registered and reduced one
-cycle later, as a read's is, so a new writeback waits that cycle before its
-WbGo.
+The local request reaches the home from the requester through the loopback
+late in its cycle. The source picks of the read and writeback heads are
+therefore made twice, with and without the local source, from the remote
+valids and the round-robin priority, and the local valid only chooses between
+the two results. The other picks of the unit are the library's masked pick
+(``aeg_rr_pick``).
+
+The blocked-line table is searched in the cycle after an arrival, from the
+registered line, so the arriving line only loads registers. The tail that an
+arrival hits is cleared at the end of that cycle, and the entries taken in the
+arrival cycle are left out of the search, so the result is the one the table
+held when the request arrived. A new read or writeback waits that cycle
+before it can own its line. A read to a free line is still offered to the
+memory port in its arrival cycle. When the search then finds the line held,
+the request register drops the read before ``mem_req_valid`` is raised, and
+the tracker waits for its predecessor as any other read does.
 The line buffer's write pick moves its priority one cycle after a grant,
 because the grant depends on the late ``lnk_hom_rsp_ready`` and would
 otherwise steer a 64-bit mask.

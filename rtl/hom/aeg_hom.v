@@ -4,10 +4,7 @@ module aeg_hom (
     /* verilator lint_off SYNCASYNCNET */
     input wire rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    // the home needs no socket number, every message names its own
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire [1:0] socket_id,
-    /* verilator lint_on UNUSEDSIGNAL */
     input wire rfa_init_done,
 
     // request queue heads, source socket s in bits [80*s +: 80]
@@ -175,19 +172,20 @@ module aeg_hom (
   wire [SRC_N-1:0] rd_msg_sset;
   wire [TRK_W-1:0] blt_new;
   wire blt_avail;
-  wire [HLD_N-1:0] rd_hit;
   wire wb_take;
   wire [WB_W-1:0] wb_new;
   wire [LINE_W-1:0] wb_msg_addr;
   wire [RID_W-1:0] wb_msg_rid;
   wire [SRC_W-1:0] wb_msg_soc;
-  wire [HLD_N-1:0] wb_hit;
-  wire wb_same;
+  wire [HLD_N-1:0] stg_rd_hit;
+  wire [HLD_N-1:0] stg_wb_hit;
+  wire stg_wb_same;
 
   aeg_hom_arv u_arv (
       .clk(clk),
       .rst_n(rst_n),
       .init_done(init_done),
+      .socket_id(socket_id),
       .lnk_hom_rd_valid(lnk_hom_rd_valid),
       .hom_rd_ready(hom_rd_ready),
       .lnk_hom_rd_msg(lnk_hom_rd_msg),
@@ -332,12 +330,12 @@ module aeg_hom (
       .rd_addr(rd_msg_addr),
       .blt_avail(blt_avail),
       .blt_new(blt_new),
-      .rd_hit(rd_hit),
       .wb_alloc(wb_take),
       .wb_idx(wb_new),
       .wb_addr(wb_msg_addr),
-      .wb_hit(wb_hit),
-      .wb_same(wb_same),
+      .stg_rd_hit(stg_rd_hit),
+      .stg_wb_hit(stg_wb_hit),
+      .stg_wb_same(stg_wb_same),
       .wb_live(wb_live_q),
       .wb_release(wb_done),
       .done_valid(comp_done_q),
@@ -357,8 +355,7 @@ module aeg_hom (
 
   // serialization and arrival stage
   wire ser_any;
-  wire [TRK_W-1:0] ser_idx;
-  wire [SRC_N-1:0] ser_sset;
+  wire [RD_N-1:0] ser_hot;
   wire rd_byp;
   wire mem_byp_room;
   wire ser_load;
@@ -368,10 +365,15 @@ module aeg_hom (
   wire [RID_W-1:0] ser_next_rid;
   wire [SRC_N-1:0] ser_next_sset;
   wire stg_valid_q;
+  // the offered bypass before its cancel is read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   wire stg_byp_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [TRK_W-1:0] stg_trk_q;
   wire [SRC_N-1:0] stg_sset_q;
   wire [LINE_W-1:0] stg_addr_q;
+  wire stg_byp;
+  wire stg_byp_cancel;
   wire stg_wait;
   wire [HLD_W-1:0] stg_pred;
 
@@ -392,12 +394,11 @@ module aeg_hom (
       .rd_soc(rd_msg_soc),
       .rd_rid(rd_msg_rid),
       .rd_sset(rd_msg_sset),
-      .rd_hit(rd_hit),
+      .stg_hit(stg_rd_hit),
       .hld_release(hld_release),
       .mem_byp_room(mem_byp_room),
       .ser_any(ser_any),
-      .ser_idx(ser_idx),
-      .ser_sset(ser_sset),
+      .ser_hot(ser_hot),
       .rd_byp(rd_byp),
       .ser_load(ser_load),
       .ser_next_addr(ser_next_addr),
@@ -410,6 +411,8 @@ module aeg_hom (
       .stg_trk_q(stg_trk_q),
       .stg_sset_q(stg_sset_q),
       .stg_addr_q(stg_addr_q),
+      .stg_byp(stg_byp),
+      .stg_byp_cancel(stg_byp_cancel),
       .stg_wait(stg_wait),
       .stg_pred(stg_pred)
   );
@@ -444,7 +447,7 @@ module aeg_hom (
 
   // observation points, read by the testbench only
   /* verilator lint_off UNUSED */
-  wire hom_ser_valid = ser_valid_q;
+  wire hom_ser_valid = ser_valid_q & ~stg_byp_cancel;
   wire [LINE_W-1:0] hom_ser_addr = ser_addr_q;
   wire [AEG_OPC_W-1:0] hom_ser_opc = ser_own_q ? AEG_MSG_RD_OWN : AEG_MSG_RD_SHARED;
   wire [SRC_W-1:0] hom_ser_rsoc = ser_soc_q;
@@ -534,6 +537,7 @@ module aeg_hom (
       .byp_valid(rd_byp),
       .byp_trk(rd_new),
       .byp_addr(rd_msg_addr),
+      .byp_cancel(stg_byp_cancel),
       .cf_want(cf_want),
       .cf_trk(cmp_trk),
       .cf_issue(cf_issue),
@@ -619,7 +623,7 @@ module aeg_hom (
       if (stg_valid_q) begin
         rd_wait_q[stg_trk_q] <= stg_wait;
         rd_pred_q[stg_trk_q] <= stg_pred;
-        if (stg_byp_q) begin
+        if (stg_byp) begin
           rd_ser_q[stg_trk_q]  <= 1'b1;
           rd_mout_q[stg_trk_q] <= 1'b1;
           rd_todo_q[stg_trk_q] <= stg_sset_q;
@@ -628,11 +632,13 @@ module aeg_hom (
       end
 
       // owner of its line
-      if (ser_any) begin
-        rd_ser_q[ser_idx]  <= 1'b1;
-        rd_mrd_q[ser_idx]  <= 1'b1;
-        rd_todo_q[ser_idx] <= ser_sset;
-        rd_pend_q[ser_idx] <= ser_sset;
+      for (t = 0; t < RD_N; t = t + 1) begin
+        if (ser_hot[t]) begin
+          rd_ser_q[t]  <= 1'b1;
+          rd_mrd_q[t]  <= 1'b1;
+          rd_todo_q[t] <= rd_sset_q[t];
+          rd_pend_q[t] <= rd_sset_q[t];
+        end
       end
 
       // snoop sent
@@ -707,8 +713,8 @@ module aeg_hom (
       .rst_n(rst_n),
       .wb_take(wb_take),
       .wb_new(wb_new),
-      .wb_hit(wb_hit),
-      .wb_same(wb_same),
+      .stg_hit(stg_wb_hit),
+      .stg_same(stg_wb_same),
       .blt_new(blt_new),
       .wb_rid(wb_msg_rid),
       .wb_soc(wb_msg_soc),

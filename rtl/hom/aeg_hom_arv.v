@@ -2,6 +2,7 @@ module aeg_hom_arv (
     input wire clk,
     input wire rst_n,
     input wire init_done,
+    input wire [1:0] socket_id,
 
     // request queue heads, source socket s in bits [80*s +: 80]
     input  wire [  3:0] lnk_hom_rd_valid,
@@ -53,43 +54,87 @@ module aeg_hom_arv (
   integer t;
   integer w;
 
+  // the local valid comes late from the requester through the loopback, so
+  // each pick is made with and without the local source and the local valid
+  // only chooses between the two
+  reg [SRC_N-1:0] self_hot;
+
+  always @* begin
+    self_hot = {SRC_N{1'b0}};
+    self_hot[socket_id] = 1'b1;
+  end
+
+  wire [MSG_W-1:0] rd_local_msg = lnk_hom_rd_msg[socket_id*MSG_W+:MSG_W];
+  wire [MSG_W-1:0] wb_local_msg = lnk_hom_wb_msg[socket_id*MSG_W+:MSG_W];
+
+  // or of every lower bit
+  function [SRC_N-1:0] below;
+    input [SRC_N-1:0] vec;
+    integer d;
+    reg [SRC_N-1:0] acc;
+    begin
+      acc = vec;
+      for (d = 1; d < SRC_N; d = d + d) begin
+        acc = acc | (acc << d);
+      end
+      below = acc << 1;
+    end
+  endfunction
+
+  // lowest request at or above the priority, else the lowest request
+  function [SRC_N-1:0] first_from;
+    input [SRC_N-1:0] req;
+    input [SRC_N-1:0] mask;
+    reg [SRC_N-1:0] pool;
+    begin
+      pool = (|(req & mask)) ? (req & mask) : req;
+      first_from = pool & ~below(pool);
+    end
+  endfunction
+
+  function [MSG_W-1:0] msg_of;
+    input [SRC_N*MSG_W-1:0] msgs;
+    input [SRC_N-1:0] hot;
+    integer m;
+    begin
+      msg_of = {MSG_W{1'b0}};
+      for (m = 0; m < SRC_N; m = m + 1) begin
+        msg_of = msg_of | (msgs[m*MSG_W+:MSG_W] & {MSG_W{hot[m]}});
+      end
+    end
+  endfunction
+
   // read arrival
   wire rd_room;
-  wire [SRC_W-1:0] rd_src;
 
   assign rd_room = init_done & (|(~rd_live)) & blt_avail;
 
-  // only the index of the pick is used
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [SRC_N-1:0] rd_src_onehot;
-  /* verilator lint_on UNUSEDSIGNAL */
+  reg [SRC_N-1:0] rd_mask_q;
 
-  aeg_rr_pick #(
-      .N(SRC_N),
-      .W(SRC_W)
-  ) u_rd_src_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(lnk_hom_rd_valid & {SRC_N{rd_room}}),
-      .advance(1'b1),
-      .any(rd_take),
-      .idx(rd_src),
-      .onehot(rd_src_onehot)
-  );
+  wire [SRC_N-1:0] rd_remote_req = lnk_hom_rd_valid & ~self_hot & {SRC_N{rd_room}};
+  wire [SRC_N-1:0] rd_remote_hot = first_from(rd_remote_req, rd_mask_q);
+  wire rd_local_first = |(first_from(rd_remote_req | (self_hot & {SRC_N{rd_room}}), rd_mask_q) & self_hot);
+  wire [SRC_N-1:0] rd_src_hot;
+  wire rd_local;
+
+  assign rd_local = rd_local_first & (|(lnk_hom_rd_valid & self_hot));
+  assign rd_take = rd_local | (|rd_remote_req);
+  assign rd_src_hot = rd_local ? self_hot : rd_remote_hot;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_mask_q <= {SRC_N{1'b0}};
+    end else if (rd_take) begin
+      rd_mask_q <= below(rd_src_hot);
+    end
+  end
 
   // the replay flag needs nothing at the home
   /* verilator lint_off UNUSED */
-  reg [MSG_W-1:0] rd_msg;
-
-  always @* begin
-    rd_msg = {MSG_W{1'b0}};
-    for (t = 0; t < SRC_N; t = t + 1) begin
-      if (rd_src == t[SRC_W-1:0]) begin
-        rd_msg = lnk_hom_rd_msg[t*MSG_W+:MSG_W];
-      end
-    end
-  end
+  wire [MSG_W-1:0] rd_remote_msg = msg_of(lnk_hom_rd_msg, rd_remote_hot);
+  wire [MSG_W-1:0] rd_msg = rd_local ? rd_local_msg : rd_remote_msg;
   /* verilator lint_on UNUSED */
+
   assign rd_addr = rd_msg[AEG_MSG_ADDR_LSB+:LINE_W];
   assign rd_own  = rd_msg[AEG_MSG_OPC_LSB+:AEG_OPC_W] == AEG_MSG_RD_OWN;
   assign rd_rid  = rd_msg[AEG_MSG_RID_LSB+:RID_W];
@@ -118,40 +163,34 @@ module aeg_hom_arv (
 
   // writeback arrival
   wire wb_room;
-  wire [SRC_W-1:0] wb_src;
 
   assign wb_room = init_done & (|(~wb_live));
 
-  // only the index of the pick is used
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [SRC_N-1:0] wb_src_onehot;
-  /* verilator lint_on UNUSEDSIGNAL */
+  reg [SRC_N-1:0] wb_mask_q;
 
-  aeg_rr_pick #(
-      .N(SRC_N),
-      .W(SRC_W)
-  ) u_wb_src_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(lnk_hom_wb_valid & {SRC_N{wb_room}}),
-      .advance(1'b1),
-      .any(wb_take),
-      .idx(wb_src),
-      .onehot(wb_src_onehot)
-  );
+  wire [SRC_N-1:0] wb_remote_req = lnk_hom_wb_valid & ~self_hot & {SRC_N{wb_room}};
+  wire [SRC_N-1:0] wb_remote_hot = first_from(wb_remote_req, wb_mask_q);
+  wire wb_local_first = |(first_from(wb_remote_req | (self_hot & {SRC_N{wb_room}}), wb_mask_q) & self_hot);
+  wire [SRC_N-1:0] wb_src_hot;
+  wire wb_local;
 
-  /* verilator lint_off UNUSED */
-  reg [MSG_W-1:0] wb_msg;
+  assign wb_local = wb_local_first & (|(lnk_hom_wb_valid & self_hot));
+  assign wb_take = wb_local | (|wb_remote_req);
+  assign wb_src_hot = wb_local ? self_hot : wb_remote_hot;
 
-  always @* begin
-    wb_msg = {MSG_W{1'b0}};
-    for (t = 0; t < SRC_N; t = t + 1) begin
-      if (wb_src == t[SRC_W-1:0]) begin
-        wb_msg = lnk_hom_wb_msg[t*MSG_W+:MSG_W];
-      end
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_mask_q <= {SRC_N{1'b0}};
+    end else if (wb_take) begin
+      wb_mask_q <= below(wb_src_hot);
     end
   end
+
+  /* verilator lint_off UNUSED */
+  wire [MSG_W-1:0] wb_remote_msg = msg_of(lnk_hom_wb_msg, wb_remote_hot);
+  wire [MSG_W-1:0] wb_msg = wb_local ? wb_local_msg : wb_remote_msg;
   /* verilator lint_on UNUSED */
+
   assign wb_addr = wb_msg[AEG_MSG_ADDR_LSB+:LINE_W];
   assign wb_rid  = wb_msg[AEG_MSG_RID_LSB+:RID_W];
   assign wb_soc  = wb_msg[AEG_MSG_SOC_LSB+:SRC_W];
@@ -166,12 +205,7 @@ module aeg_hom_arv (
   end
 
   // ready to the source granted
-  genvar g;
-  generate
-    for (g = 0; g < SRC_N; g = g + 1) begin : g_ready
-      assign hom_rd_ready[g] = rd_take & (rd_src == g);
-      assign hom_wb_ready[g] = wb_take & (wb_src == g);
-    end
-  endgenerate
+  assign hom_rd_ready = rd_take ? rd_src_hot : {SRC_N{1'b0}};
+  assign hom_wb_ready = wb_take ? wb_src_hot : {SRC_N{1'b0}};
 
 endmodule

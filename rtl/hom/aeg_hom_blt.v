@@ -7,14 +7,16 @@ module aeg_hom_blt (
     input wire [41:0] rd_addr,
     output wire blt_avail,
     output reg [5:0] blt_new,
-    output reg [79:0] rd_hit,
 
     // writeback arrival
     input wire wb_alloc,
     input wire [3:0] wb_idx,
     input wire [41:0] wb_addr,
-    output reg [79:0] wb_hit,
-    output wire wb_same,
+
+    // search results of last cycle's arrivals
+    output wire [79:0] stg_rd_hit,
+    output wire [79:0] stg_wb_hit,
+    output wire stg_wb_same,
 
     // writeback trackers
     input wire [15:0] wb_live,
@@ -55,10 +57,13 @@ module aeg_hom_blt (
   reg [BLT_N-1:0] blt_wpend_q;
 
   // the line of a new entry is written one cycle late, so the arriving
-  // address drives only the search, and is compared from here meanwhile
+  // address drives no compare and only loads registers
   reg new_valid_q;
   reg [AEG_HOM_W-1:0] new_idx_q;
   reg [LINE_W-1:0] new_addr_q;
+  reg wb_new_valid_q;
+  reg [3:0] wb_new_idx_q;
+  reg [LINE_W-1:0] wb_new_addr_q;
 
   wire [BLT_N-1:0] blt_release = blt_valid_q & blt_ack_q & ~blt_wpend_q;
   assign hld_release = {wb_release, blt_release};
@@ -66,32 +71,45 @@ module aeg_hom_blt (
   wire [HLD_N-1:0] hld_valid = {wb_live, blt_valid_q};
 
   // tail search
-  integer h;
-
-  wire rd_new_hit = new_addr_q == rd_addr;
-  wire wb_new_hit = new_addr_q == wb_addr;
+  // an arrival is searched for in the cycle after it is taken, from its
+  // registered line, because the local request reaches the home too late for
+  // a compare against every entry. the tail it hits is cleared only then, and
+  // the entries taken in the searched cycle are left out, so the result is
+  // the one the table gave in the arrival cycle.
+  reg [HLD_N-1:0] fresh;
 
   always @* begin
-    rd_hit = {HLD_N{1'b0}};
-    wb_hit = {HLD_N{1'b0}};
-    for (h = 0; h < BLT_N; h = h + 1) begin
-      if (new_valid_q && new_idx_q == h[AEG_HOM_W-1:0]) begin
-        rd_hit[h] = rd_new_hit;
-        wb_hit[h] = wb_new_hit;
-      end else begin
-        rd_hit[h] = blt_addr_q[h] == rd_addr;
-        wb_hit[h] = blt_addr_q[h] == wb_addr;
-      end
+    fresh = {HLD_N{1'b0}};
+    if (new_valid_q) begin
+      fresh[{1'b0, new_idx_q}] = 1'b1;
     end
-    for (h = 0; h < WB_N; h = h + 1) begin
-      rd_hit[BLT_N+h] = wb_addr_q[h] == rd_addr;
-      wb_hit[BLT_N+h] = wb_addr_q[h] == wb_addr;
+    if (wb_new_valid_q) begin
+      fresh[{3'b100, wb_new_idx_q}] = 1'b1;
     end
-    rd_hit = rd_hit & hld_valid & tail_q & ~hld_release;
-    wb_hit = wb_hit & hld_valid & tail_q & ~hld_release;
   end
 
+  wire [HLD_N-1:0] hit_open = hld_valid & tail_q & ~fresh;
+  wire [HLD_N-1:0] rd_line_hit;
+  wire [HLD_N-1:0] wb_line_hit;
+
+  genvar g;
+  generate
+    for (g = 0; g < BLT_N; g = g + 1) begin : g_blt_search
+      assign rd_line_hit[g] = blt_addr_q[g] == new_addr_q;
+      assign wb_line_hit[g] = blt_addr_q[g] == wb_new_addr_q;
+    end
+    for (g = 0; g < WB_N; g = g + 1) begin : g_wb_search
+      assign rd_line_hit[BLT_N+g] = wb_addr_q[g] == new_addr_q;
+      assign wb_line_hit[BLT_N+g] = wb_addr_q[g] == wb_new_addr_q;
+    end
+  endgenerate
+
+  assign stg_rd_hit = rd_line_hit & hit_open & {HLD_N{new_valid_q}};
+  assign stg_wb_hit = wb_line_hit & hit_open & {HLD_N{wb_new_valid_q}};
+
   // free entry
+  integer h;
+
   always @* begin
     blt_new = {AEG_HOM_W{1'b0}};
     for (h = BLT_N - 1; h >= 0; h = h - 1) begin
@@ -103,20 +121,22 @@ module aeg_hom_blt (
 
   assign blt_avail = ~&blt_valid_q;
 
-  // a writeback arriving with a read of its line queues behind the read
-  assign wb_same   = rd_alloc & wb_alloc & (rd_addr == wb_addr);
+  // a writeback taken with a read of its line queues behind the read
+  assign stg_wb_same = new_valid_q & wb_new_valid_q & (new_addr_q == wb_new_addr_q);
 
-  // the newest arrival of a line becomes its tail
+  // the newest arrival of a line becomes its tail, and a read loses the tail
+  // again when a writeback of its line came with it
   reg [HLD_N-1:0] tail_next;
 
   always @* begin
-    tail_next = tail_q & ~hld_release;
+    tail_next = tail_q & ~hld_release & ~stg_rd_hit & ~stg_wb_hit;
+    if (stg_wb_same) begin
+      tail_next[{1'b0, new_idx_q}] = 1'b0;
+    end
     if (rd_alloc) begin
-      tail_next = tail_next & ~rd_hit;
-      tail_next[{1'b0, blt_new}] = ~wb_same;
+      tail_next[{1'b0, blt_new}] = 1'b1;
     end
     if (wb_alloc) begin
-      tail_next = tail_next & ~wb_hit;
       tail_next[{3'b100, wb_idx}] = 1'b1;
     end
   end
@@ -131,11 +151,17 @@ module aeg_hom_blt (
       tail_q <= {HLD_N{1'b0}};
       new_valid_q <= 1'b0;
       new_idx_q <= {AEG_HOM_W{1'b0}};
+      wb_new_valid_q <= 1'b0;
+      wb_new_idx_q <= 4'd0;
     end else begin
       tail_q <= tail_next;
       new_valid_q <= rd_alloc;
       if (rd_alloc) begin
         new_idx_q <= blt_new;
+      end
+      wb_new_valid_q <= wb_alloc;
+      if (wb_alloc) begin
+        wb_new_idx_q <= wb_idx;
       end
       blt_valid_q <= blt_valid_q & ~blt_release;
       blt_done_q  <= blt_done_q & ~blt_release;
@@ -170,6 +196,7 @@ module aeg_hom_blt (
     end
     if (wb_alloc) begin
       wb_addr_q[wb_idx] <= wb_addr;
+      wb_new_addr_q <= wb_addr;
     end
   end
 

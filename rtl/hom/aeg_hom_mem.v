@@ -12,6 +12,7 @@ module aeg_hom_mem (
     input wire byp_valid,
     input wire [5:0] byp_trk,
     input wire [41:0] byp_addr,
+    input wire byp_cancel,
 
     // completion fetch
     input wire cf_want,
@@ -147,14 +148,18 @@ module aeg_hom_mem (
   reg req_write_q;
   reg [LINE_W-1:0] req_addr_q;
   reg [TRK_W-1:0] req_tag_q;
-  wire req_free = ~req_valid_q | mem_req_ready;
+
+  // a bypass loaded last cycle is dropped here if its line was held
+  wire req_live = req_valid_q & ~byp_cancel;
+  wire req_free = ~req_live | mem_req_ready;
 
   // request arbitration
   reg [TRK_N-1:0] mreq_cand;
   wire mreq_any;
   wire [TRK_W-1:0] mreq_trk;
   wire mreq_load = req_free & mreq_any;
-  wire mreq_write = wst_valid_q & (wst_trk_q == mreq_trk);
+  wire [TRK_N-1:0] mem_onehot;
+  wire mreq_write = wst_valid_q & mem_onehot[wst_trk_q];
 
   // a reused tracker waits until the write ack of its previous line frees the tag
   always @* begin
@@ -166,11 +171,6 @@ module aeg_hom_mem (
       mreq_cand[wst_trk_q] = 1'b1;
     end
   end
-
-  // only the index of the pick is used
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [TRK_N-1:0] mem_onehot;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   aeg_rr_pick #(
       .N(TRK_N),
@@ -185,14 +185,13 @@ module aeg_hom_mem (
       .onehot(mem_onehot)
   );
 
+  // the line is selected by the one-hot grant, not its index
   reg [LINE_W-1:0] mreq_addr;
 
   always @* begin
     mreq_addr = {LINE_W{1'b0}};
     for (t = 0; t < TRK_N; t = t + 1) begin
-      if (mreq_trk == t[TRK_W-1:0]) begin
-        mreq_addr = trk_addr_flat[t*LINE_W+:LINE_W];
-      end
+      mreq_addr = mreq_addr | (trk_addr_flat[t*LINE_W+:LINE_W] & {LINE_W{mem_onehot[t]}});
     end
   end
 
@@ -218,13 +217,13 @@ module aeg_hom_mem (
     end
   end
 
-  assign mem_req_valid = req_valid_q;
+  assign mem_req_valid = req_live;
   assign mem_req_write = req_write_q;
   assign mem_req_addr  = req_addr_q;
   assign mem_req_tag   = req_tag_q;
   assign mem_req_data  = wst_data_q;
 
-  wire req_fire = req_valid_q & mem_req_ready;
+  wire req_fire = req_live & mem_req_ready;
 
   assign rd_load = mreq_load & ~mreq_write;
   assign rd_load_trk = mreq_trk;

@@ -19,14 +19,13 @@ module aeg_hom_ser (
     input wire [1:0] rd_soc,
     input wire [6:0] rd_rid,
     input wire [3:0] rd_sset,
-    input wire [79:0] rd_hit,
+    input wire [79:0] stg_hit,
     input wire [79:0] hld_release,
     input wire mem_byp_room,
 
     // line owner chosen
     output wire ser_any,
-    output wire [5:0] ser_idx,
-    output wire [3:0] ser_sset,
+    output wire [47:0] ser_hot,
     output wire rd_byp,
 
     // request for the serialized request register
@@ -43,6 +42,8 @@ module aeg_hom_ser (
     output reg [5:0] stg_trk_q,
     output reg [3:0] stg_sset_q,
     output reg [41:0] stg_addr_q,
+    output wire stg_byp,
+    output wire stg_byp_cancel,
     output wire stg_wait,
     output reg [6:0] stg_pred
 );
@@ -60,7 +61,6 @@ module aeg_hom_ser (
   localparam SRC_W = AEG_SOCK_W;
   localparam LINE_W = AEG_LINE_W;
   localparam RID_W = AEG_RQT_W;
-  localparam [TRK_W-1:0] WB_BASE = RD_N;
 
   // unpacked views
   wire [LINE_W-1:0] rd_addr_of[0:RD_N-1];
@@ -79,9 +79,10 @@ module aeg_hom_ser (
   endgenerate
 
   // serialization
-  // only the index of the pick is used
+  // only the one-hot grant is used, which steers the tracker fields without
+  // a decode
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [RD_N-1:0] ser_onehot;
+  wire [TRK_W-1:0] ser_idx;
   /* verilator lint_on UNUSEDSIGNAL */
 
   aeg_rr_pick #(
@@ -94,33 +95,54 @@ module aeg_hom_ser (
       .advance(1'b1),
       .any(ser_any),
       .idx(ser_idx),
-      .onehot(ser_onehot)
+      .onehot(ser_hot)
   );
 
-  // a read to a free line owns it on arrival and goes straight to memory
-  assign rd_byp = rd_take & ~(|rd_hit) & rd_idle_any & mem_byp_room & ~ser_any;
+  // a read to a free line owns it on arrival and goes straight to memory.
+  // the bypass is offered before the table search is known and is cancelled
+  // a cycle later from the registered search result, because the local
+  // request and its line reach the home late in the cycle.
+  assign rd_byp = rd_take & rd_idle_any & mem_byp_room & ~ser_any;
 
-  assign ser_sset = (ser_idx < WB_BASE) ? rd_sset_of[ser_idx] : {SRC_N{1'b0}};
+  reg [LINE_W-1:0] ser_addr;
+  reg ser_own;
+  reg [SRC_W-1:0] ser_soc;
+  reg [RID_W-1:0] ser_rid;
+  reg [SRC_N-1:0] ser_sset;
+  integer t;
+
+  always @* begin
+    ser_addr = {LINE_W{1'b0}};
+    ser_own  = 1'b0;
+    ser_soc  = {SRC_W{1'b0}};
+    ser_rid  = {RID_W{1'b0}};
+    ser_sset = {SRC_N{1'b0}};
+    for (t = 0; t < RD_N; t = t + 1) begin
+      ser_addr = ser_addr | (rd_addr_of[t] & {LINE_W{ser_hot[t]}});
+      ser_own  = ser_own | (rd_own[t] & ser_hot[t]);
+      ser_soc  = ser_soc | (rd_soc_of[t] & {SRC_W{ser_hot[t]}});
+      ser_rid  = ser_rid | (rd_rid_of[t] & {RID_W{ser_hot[t]}});
+      ser_sset = ser_sset | (rd_sset_of[t] & {SRC_N{ser_hot[t]}});
+    end
+  end
 
   // a serialized tracker goes ahead of an arriving read
   assign ser_load = ser_any | rd_take;
-  assign ser_next_addr = ser_any ? ((ser_idx < WB_BASE) ? rd_addr_of[ser_idx] : {LINE_W{1'b0}}) : rd_addr;
-  assign ser_next_own = ser_any ? ((ser_idx < WB_BASE) ? rd_own[ser_idx] : 1'b0) : rd_msg_own;
-  assign ser_next_soc  = ser_any ? ((ser_idx < WB_BASE) ? rd_soc_of[ser_idx] : {SRC_W{1'b0}}) : rd_soc;
-  assign ser_next_rid  = ser_any ? ((ser_idx < WB_BASE) ? rd_rid_of[ser_idx] : {RID_W{1'b0}}) : rd_rid;
+  assign ser_next_addr = ser_any ? ser_addr : rd_addr;
+  assign ser_next_own  = ser_any ? ser_own : rd_msg_own;
+  assign ser_next_soc  = ser_any ? ser_soc : rd_soc;
+  assign ser_next_rid  = ser_any ? ser_rid : rd_rid;
   assign ser_next_sset = ser_any ? ser_sset : rd_sset;
 
   // arrival stage
-  // the table search result is kept per entry and reduced one cycle later,
-  // so a new tracker waits for that cycle unless it owned its line at once
-  reg [HLD_N-1:0] stg_hit_q;
+  // the table is searched in the cycle after arrival, so a new tracker waits
+  // for that cycle unless it owned its line at once
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stg_valid_q <= 1'b0;
       stg_byp_q   <= 1'b0;
       stg_trk_q   <= {TRK_W{1'b0}};
-      stg_hit_q   <= {HLD_N{1'b0}};
       stg_sset_q  <= {SRC_N{1'b0}};
       stg_addr_q  <= {LINE_W{1'b0}};
     end else begin
@@ -128,22 +150,27 @@ module aeg_hom_ser (
       stg_byp_q   <= rd_byp;
       if (rd_take) begin
         stg_trk_q  <= rd_new;
-        stg_hit_q  <= rd_hit;
         stg_sset_q <= rd_sset;
         stg_addr_q <= rd_addr;
       end
     end
   end
 
+  // bypass that found its line held
+  wire stg_hit_any = |stg_hit;
+
+  assign stg_byp_cancel = stg_byp_q & stg_hit_any;
+  assign stg_byp = stg_byp_q & ~stg_hit_any;
+
   // predecessor of the staged read
   integer h;
 
-  assign stg_wait = stg_valid_q & (|(stg_hit_q & ~hld_release));
+  assign stg_wait = stg_valid_q & (|(stg_hit & ~hld_release));
 
   always @* begin
     stg_pred = {HLD_W{1'b0}};
     for (h = 0; h < HLD_N; h = h + 1) begin
-      if (stg_hit_q[h]) begin
+      if (stg_hit[h]) begin
         stg_pred = stg_pred | h[HLD_W-1:0];
       end
     end

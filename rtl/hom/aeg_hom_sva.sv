@@ -66,6 +66,7 @@ module aeg_hom_sva (
     input logic ser_any,
     input logic stg_valid_q,
     input logic stg_byp_q,
+    input logic stg_byp,
     input logic [5:0] stg_trk_q,
     input logic comp_done_q,
     input logic [5:0] comp_blt_q
@@ -86,7 +87,7 @@ module aeg_hom_sva (
   always_comb begin
     blt_waiting = '0;
     for (int t = 0; t < RD_N; t++) begin
-      if (rd_live_q[t] && rd_wait_q[t] && !(stg_valid_q && stg_byp_q && stg_trk_q == t)) begin
+      if (rd_live_q[t] && rd_wait_q[t] && !(stg_valid_q && stg_byp && stg_trk_q == t)) begin
         blt_waiting[rd_blt_q[t]] = 1'b1;
       end
     end
@@ -210,13 +211,61 @@ module aeg_hom_sva (
   a_one_ser :
   assert property (@(posedge clk) disable iff (!rst_n) !(rd_byp && ser_any));
 
-  // arrival stage
-  a_byp_line_free :
-  assert property (@(posedge clk) disable iff (!rst_n) stg_valid_q && stg_byp_q |-> u_ser.stg_hit_q == '0);
+  // source picks and the table search one cycle after arrival
+  logic [79:0] rd_hit_ref;
+  logic [79:0] wb_hit_ref;
+  logic [79:0] hit_open_ref;
+
+  // tails that the search of last cycle's arrivals clears at this edge
+  logic [79:0] tail_clear;
+
+  always_comb begin
+    tail_clear = u_blt.stg_rd_hit | u_blt.stg_wb_hit;
+    if (u_blt.stg_wb_same) tail_clear[u_blt.new_idx_q] = 1'b1;
+    hit_open_ref = {wb_live_q, blt_valid_q} & u_blt.tail_q & ~tail_clear & ~u_blt.hld_release;
+    for (int b = 0; b < BLT_N; b++) begin
+      rd_hit_ref[b] = blt_line[b] == u_arv.rd_addr;
+      wb_hit_ref[b] = blt_line[b] == u_arv.wb_addr;
+    end
+    for (int w = 0; w < WB_N; w++) begin
+      rd_hit_ref[BLT_N+w] = u_blt.wb_addr_q[w] == u_arv.rd_addr;
+      wb_hit_ref[BLT_N+w] = u_blt.wb_addr_q[w] == u_arv.wb_addr;
+    end
+    rd_hit_ref = rd_hit_ref & hit_open_ref;
+    wb_hit_ref = wb_hit_ref & hit_open_ref;
+  end
+
+  a_one_rd_source :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(hom_rd_ready));
+
+  a_one_wb_source :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(hom_wb_ready));
+
+  a_rd_hit_of_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_arv.rd_take |=> u_blt.stg_rd_hit == $past(rd_hit_ref));
+
+  a_wb_hit_of_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_arv.wb_take |=> u_blt.stg_wb_hit == $past(wb_hit_ref));
+
+  a_wb_same_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      1'b1 |=> u_blt.stg_wb_same == $past(u_arv.rd_take && u_arv.wb_take && u_arv.rd_addr == u_arv.wb_addr));
+
+  a_rd_stg_one_pred :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(u_blt.stg_rd_hit));
+
+  a_byp_line_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stg_valid_q && stg_byp_q && u_ser.stg_hit != '0 |-> !mem_req_valid && !hom_ser_valid);
 
   a_byp_mem_req :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_byp |=> mem_req_valid && !mem_req_write && mem_req_tag == stg_trk_q);
+      rd_byp |=> (u_ser.stg_hit != '0) || (mem_req_valid && !mem_req_write && mem_req_tag == stg_trk_q));
+
+  a_byp_staged :
+  assert property (@(posedge clk) disable iff (!rst_n) stg_byp |-> stg_valid_q && stg_byp_q);
 
   a_stg_waits :
   assert property (@(posedge clk) disable iff (!rst_n) stg_valid_q |-> rd_live_q[stg_trk_q] && rd_wait_q[stg_trk_q]);
@@ -229,7 +278,7 @@ module aeg_hom_sva (
 
   a_wb_stg_one_pred :
   assert property (@(posedge clk) disable iff (!rst_n) u_wbt.stg_valid_q |-> $onehot0(
-      u_wbt.stg_hit_q
+      u_wbt.stg_hit
   ));
 
   a_wb_take_waits :

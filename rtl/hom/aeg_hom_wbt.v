@@ -5,8 +5,8 @@ module aeg_hom_wbt (
     // writeback taken
     input wire wb_take,
     input wire [3:0] wb_new,
-    input wire [79:0] wb_hit,
-    input wire wb_same,
+    input wire [79:0] stg_hit,
+    input wire stg_same,
     input wire [5:0] blt_new,
     input wire [6:0] wb_rid,
     input wire [1:0] wb_soc,
@@ -56,12 +56,10 @@ module aeg_hom_wbt (
   wire [(1<<HLD_W)-1:0] hld_release_all = {{((1 << HLD_W) - HLD_N) {1'b0}}, hld_release};
 
   // arrival stage
-  // the table search result is registered and reduced one cycle later, and
-  // the new tracker waits meanwhile
+  // the table is searched in the cycle after arrival, and the new tracker
+  // waits meanwhile
   reg stg_valid_q;
   reg [WB_W-1:0] stg_wb_q;
-  reg [HLD_N-1:0] stg_hit_q;
-  reg stg_same_q;
   reg [BLT_W-1:0] stg_blt_q;
   reg [HLD_W-1:0] stg_pred;
   integer h;
@@ -70,15 +68,11 @@ module aeg_hom_wbt (
     if (!rst_n) begin
       stg_valid_q <= 1'b0;
       stg_wb_q    <= {WB_W{1'b0}};
-      stg_hit_q   <= {HLD_N{1'b0}};
-      stg_same_q  <= 1'b0;
       stg_blt_q   <= {BLT_W{1'b0}};
     end else begin
       stg_valid_q <= wb_take;
       if (wb_take) begin
         stg_wb_q   <= wb_new;
-        stg_hit_q  <= wb_hit;
-        stg_same_q <= wb_same;
         stg_blt_q  <= blt_new;
       end
     end
@@ -88,16 +82,16 @@ module aeg_hom_wbt (
   always @* begin
     stg_pred = {HLD_W{1'b0}};
     for (h = 0; h < HLD_N; h = h + 1) begin
-      if (stg_hit_q[h]) begin
+      if (stg_hit[h]) begin
         stg_pred = stg_pred | h[HLD_W-1:0];
       end
     end
-    if (stg_same_q) begin
+    if (stg_same) begin
       stg_pred = {1'b0, stg_blt_q};
     end
   end
 
-  wire stg_wait = stg_same_q | (|(stg_hit_q & ~hld_release));
+  wire stg_wait = stg_same | (|(stg_hit & ~hld_release));
 
   integer w;
 
