@@ -108,16 +108,28 @@ module aeg_biv (
     end
   endfunction
 
-  function [AEG_LIDX_W-1:0] encode;
-    input [AEG_LINES-1:0] onehot;
+  // index of the lowest set bit, halves merged level by level so that the
+  // index does not wait for the one-hot of the lowest bit
+  function [AEG_LIDX_W-1:0] lowest_index;
+    input [AEG_LINES-1:0] vec;
+    integer level;
     integer k;
+    reg [AEG_LINES-1:0] found;
+    reg [AEG_LINES*AEG_LIDX_W-1:0] index;
+    reg [AEG_LIDX_W-1:0] step;
     begin
-      encode = {AEG_LIDX_W{1'b0}};
-      for (k = 0; k < AEG_LINES; k = k + 1) begin
-        if (onehot[k]) begin
-          encode = encode | k[AEG_LIDX_W-1:0];
+      found = vec;
+      index = {AEG_LINES * AEG_LIDX_W{1'b0}};
+      for (level = 0; level < AEG_LIDX_W; level = level + 1) begin
+        step = {AEG_LIDX_W{1'b0}};
+        step[level] = 1'b1;
+        for (k = 0; k < (AEG_LINES >> (level + 1)); k = k + 1) begin
+          index[k*AEG_LIDX_W+:AEG_LIDX_W] = found[2*k] ? index[2*k*AEG_LIDX_W+:AEG_LIDX_W] :
+              (index[(2*k+1)*AEG_LIDX_W+:AEG_LIDX_W] | step);
+          found[k] = found[2*k] | found[2*k+1];
         end
       end
+      lowest_index = index[AEG_LIDX_W-1:0];
     end
   endfunction
 
@@ -136,10 +148,10 @@ module aeg_biv (
       rsv_open = slot_pres_q[s] & ~slot_pick_q[s];
       rsv_cand[s] = slot_valid_q[s] & (|rsv_open);
       rsv_cand_oh[s] = lowest(rsv_open);
-      rsv_cand_line[s] = encode(rsv_cand_oh[s]);
+      rsv_cand_line[s] = lowest_index(rsv_open);
       binv_cand[s] = slot_valid_q[s] & (|slot_rsvd_q[s]);
       binv_cand_oh[s] = lowest(slot_rsvd_q[s]);
-      binv_cand_line[s] = encode(binv_cand_oh[s]);
+      binv_cand_line[s] = lowest_index(slot_rsvd_q[s]);
     end
   end
 
@@ -185,8 +197,25 @@ module aeg_biv (
   wire [AEG_BIV_N-1:0] rsv_grant = rsv_open_stage ? rsv_pick_oh : {AEG_BIV_N{1'b0}};
   wire [AEG_BIV_N-1:0] binv_grant = binv_open_stage ? binv_pick_oh : {AEG_BIV_N{1'b0}};
 
-  wire [AEG_LIDX_W-1:0] rsv_pick_line = rsv_cand_line[rsv_pick_slot];
-  wire [AEG_LIDX_W-1:0] binv_pick_line = binv_cand_line[binv_pick_slot];
+  // the line and region are selected by the one-hot pick, not its index
+  reg [AEG_LIDX_W-1:0] rsv_pick_line;
+  reg [AEG_LIDX_W-1:0] binv_pick_line;
+  reg [AEG_REGION_W-1:0] rsv_pick_region;
+  reg [AEG_REGION_W-1:0] binv_pick_region;
+
+  always @(*) begin : b_pick_select
+    integer s;
+    rsv_pick_line = {AEG_LIDX_W{1'b0}};
+    binv_pick_line = {AEG_LIDX_W{1'b0}};
+    rsv_pick_region = {AEG_REGION_W{1'b0}};
+    binv_pick_region = {AEG_REGION_W{1'b0}};
+    for (s = 0; s < AEG_BIV_N; s = s + 1) begin
+      rsv_pick_line = rsv_pick_line | (rsv_cand_line[s] & {AEG_LIDX_W{rsv_pick_oh[s]}});
+      binv_pick_line = binv_pick_line | (binv_cand_line[s] & {AEG_LIDX_W{binv_pick_oh[s]}});
+      rsv_pick_region = rsv_pick_region | (slot_region_q[s] & {AEG_REGION_W{rsv_pick_oh[s]}});
+      binv_pick_region = binv_pick_region | (slot_region_q[s] & {AEG_REGION_W{binv_pick_oh[s]}});
+    end
+  end
 
   // reservation stage
   reg [AEG_BIV_W-1:0] rsv_slot_q;
@@ -209,7 +238,7 @@ module aeg_biv (
     if (rsv_load) begin
       rsv_slot_q <= rsv_pick_slot;
       rsv_line_q <= rsv_pick_line;
-      rsv_addr_q <= {slot_region_q[rsv_pick_slot], rsv_pick_line};
+      rsv_addr_q <= {rsv_pick_region, rsv_pick_line};
     end
     if (rsv_fire) begin
       line_rsv_id_q[{rsv_slot_q, rsv_line_q}] <= rqt_rsv_id;
@@ -236,7 +265,7 @@ module aeg_biv (
 
   always @(posedge clk) begin
     if (binv_load) begin
-      binv_addr_q <= {slot_region_q[binv_pick_slot], binv_pick_line};
+      binv_addr_q <= {binv_pick_region, binv_pick_line};
       binv_tag_q  <= {1'b1, binv_pick_slot, binv_pick_line};
     end
   end
