@@ -246,7 +246,9 @@ registered state only: the queue counts and, per credited class, the credit
 left after the previous take up to three, which is registered beside the
 credit counter. The counter itself is updated one cycle after the take, so
 neither path waits for the other. Credit returns ride on every header, and a
-credit-only header is sent whenever returns wait and no message can go. The
+credit-only header is sent whenever returns wait and no message can go. A
+slot that the home or snoop responder frees is counted for return one cycle
+later, because the pop follows their late ready. The
 flit register is followed by a skid register, so ``lnk_tx_ready`` steers
 only those two registers. The request room of a remote home is the not-full
 state of its read or writeback staging queue, and the room of the local home
@@ -265,8 +267,10 @@ unpacked, and its two data flits fill that line in message order. A response
 waits for queue room, which always comes because the home and requester
 always take responses. A credited message never waits, and one that finds its
 queue full is dropped as a credit error. Credit returns reach the transmit
-side one cycle after their header is released. Local and remote responses
-join the unit channels through a round-robin merge with one register.
+side one cycle after their header is released. The credited queues select
+their next count and read pointer among values computed before the late pop
+arrives. Local and remote responses join the unit channels through a
+round-robin merge with one register.
 
 .. list-table:: Link layer size and timing (``make synth``)
    :header-rows: 1

@@ -49,6 +49,29 @@ module aeg_lnk_fifo #(
     end
   end
 
+  // the pop comes late from the home's ready, so it only selects among
+  // counts and pointers worked out beforehand
+  wire [ADDR_W:0] count_pushed = count_q + push_total;
+  reg [ADDR_W:0] count_next;
+  reg [ADDR_W-1:0] read_ptr_next;
+
+  always @(*) begin
+    case (pop_count)
+      2'd0: begin
+        count_next = count_pushed;
+        read_ptr_next = read_ptr_q;
+      end
+      2'd1: begin
+        count_next = count_pushed - POP_ONE;
+        read_ptr_next = read_ptr_q + ONE;
+      end
+      default: begin
+        count_next = count_pushed - pop_total;
+        read_ptr_next = read_ptr_q + pop_total[ADDR_W-1:0];
+      end
+    endcase
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_ptr_q <= {ADDR_W{1'b0}};
@@ -56,8 +79,8 @@ module aeg_lnk_fifo #(
       count_q     <= {(ADDR_W + 1) {1'b0}};
     end else begin
       write_ptr_q <= write_ptr_q + push_total[ADDR_W-1:0];
-      read_ptr_q  <= read_ptr_q + pop_total[ADDR_W-1:0];
-      count_q     <= count_q + push_total - pop_total;
+      read_ptr_q  <= read_ptr_next;
+      count_q     <= count_next;
     end
   end
 

@@ -435,11 +435,25 @@ module aeg_lnk_tx (
   reg [AEG_FLIT_CRD_RET_W-1:0] ret_in[0:CREDITED-1];
   reg [CREDITED-1:0] freed;
 
+  // a freed slot is counted one cycle late, because the pops follow the
+  // late readies of the home and the snoop responder. one freed in the cycle
+  // that restarts the port is dropped, as the count is cleared then.
+  reg [CREDITED-1:0] freed_q;
+  wire restart = init_valid && (state_q == ST_UP);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      freed_q <= {CREDITED{1'b0}};
+    end else begin
+      freed_q <= restart ? {CREDITED{1'b0}} : {snp_freed, wb_freed, rd_freed};
+    end
+  end
+
   always @(*) begin
     ret_in[CL_RD] = ret_rd;
     ret_in[CL_WB] = ret_wb;
     ret_in[CL_SNP] = ret_snp;
-    freed = {snp_freed, wb_freed, rd_freed};
+    freed = freed_q;
     err_valid = 1'b0;
     err_code = AEG_ERR_CREDIT[AEG_ERR_W-1:0];
     for (i = 0; i < CREDITED; i = i + 1) begin
