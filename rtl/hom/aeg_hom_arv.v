@@ -204,8 +204,10 @@ module aeg_hom_arv (
     end
   end
 
-  // ready to the source granted
-  assign hom_rd_ready = rd_take ? rd_src_hot : {SRC_N{1'b0}};
-  assign hom_wb_ready = wb_take ? wb_src_hot : {SRC_N{1'b0}};
+  // ready to the source granted, with the local valid in the last gate
+  assign hom_rd_ready = (self_hot & lnk_hom_rd_valid & {SRC_N{rd_local_first}}) |
+      (rd_remote_hot & ~{SRC_N{rd_local_first & (|(lnk_hom_rd_valid & self_hot))}});
+  assign hom_wb_ready = (self_hot & lnk_hom_wb_valid & {SRC_N{wb_local_first}}) |
+      (wb_remote_hot & ~{SRC_N{wb_local_first & (|(lnk_hom_wb_valid & self_hot))}});
 
 endmodule
