@@ -194,7 +194,9 @@ the request register drops the read before ``mem_req_valid`` is raised, and
 the tracker waits for its predecessor as any other read does.
 The line buffer's write pick moves its priority one cycle after a grant,
 because the grant depends on the late ``lnk_hom_rsp_ready`` and would
-otherwise steer a 64-bit mask.
+otherwise steer a 64-bit mask. The pick is also registered and checked against
+the candidates when it is used, so the line buffer read address does not
+wait for a 64-way pick.
 
 Responses are registered on arrival and checked in the next cycle against
 what the trackers and entries wait for. A blocked-line entry counts as

@@ -86,10 +86,17 @@ module aeg_hom_mem (
   wire wr_any;
   wire wf_want;
 
-  // only the index of the pick is used
+  // the write pick is registered and checked against the candidates when it
+  // is used, because the pick over 64 trackers and the line buffer read
+  // address do not fit in one cycle. a write issue leaves the port busy for
+  // the next cycle, so the stale pick of that cycle costs nothing.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [TRK_N-1:0] wr_onehot;
+  wire wr_pick_any;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [TRK_W-1:0] wr_pick_trk;
+  wire [TRK_N-1:0] wr_pick_hot;
+  reg [TRK_W-1:0] wr_trk_q;
+  reg [TRK_N-1:0] wr_hot_q;
 
   aeg_rr_pick #(
       .N(TRK_N),
@@ -100,10 +107,23 @@ module aeg_hom_mem (
       .rst_n(rst_n),
       .req(wr_cand),
       .advance(wf_issue),
-      .any(wr_any),
-      .idx(wr_trk),
-      .onehot(wr_onehot)
+      .any(wr_pick_any),
+      .idx(wr_pick_trk),
+      .onehot(wr_pick_hot)
   );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_trk_q <= {TRK_W{1'b0}};
+      wr_hot_q <= {TRK_N{1'b0}};
+    end else begin
+      wr_trk_q <= wr_pick_trk;
+      wr_hot_q <= wr_pick_hot;
+    end
+  end
+
+  assign wr_any = |(wr_hot_q & wr_cand);
+  assign wr_trk = wr_trk_q;
 
   // one read port for completions and memory writes, taken in turn
   assign wf_want   = wr_any & ~wf_q & ~wst_valid_q;
