@@ -217,13 +217,27 @@ acknowledge, and allocation prefers trackers with no tag outstanding.
 written into the line buffer, which has one write port. A read and a
 writeback of one line offered in the same cycle are ordered read first.
 
-Every round-robin pick of the unit is the library's masked pick
-(``aeg_rr_pick``). A writeback's search result is registered and reduced one
-cycle later, as a read's is, so a new writeback waits that cycle before its
-WbGo.
+The local request reaches the home from the requester through the loopback
+late in its cycle. The source picks of the read and writeback heads are
+therefore made twice, with and without the local source, from the remote
+valids and the round-robin priority, and the local valid only chooses between
+the two results. The other picks of the unit are the library's masked pick
+(``aeg_rr_pick``).
+
+The blocked-line table is searched in the cycle after an arrival, from the
+registered line, so the arriving line only loads registers. The tail that an
+arrival hits is cleared at the end of that cycle, and the entries taken in the
+arrival cycle are left out of the search, so the result is the one the table
+held when the request arrived. A new read or writeback waits that cycle
+before it can own its line. A read to a free line is still offered to the
+memory port in its arrival cycle. When the search then finds the line held,
+the request register drops the read before ``mem_req_valid`` is raised, and
+the tracker waits for its predecessor as any other read does.
 The line buffer's write pick moves its priority one cycle after a grant,
 because the grant depends on the late ``lnk_hom_rsp_ready`` and would
-otherwise steer a 64-bit mask.
+otherwise steer a 64-bit mask. The pick is also registered and checked against
+the candidates when it is used, so the line buffer read address does not
+wait for a 64-way pick.
 
 Responses are registered on arrival and checked in the next cycle against
 what the trackers and entries wait for. A blocked-line entry counts as
@@ -275,7 +289,9 @@ registered state only: the queue counts and, per credited class, the credit
 left after the previous take up to three, which is registered beside the
 credit counter. The counter itself is updated one cycle after the take, so
 neither path waits for the other. Credit returns ride on every header, and a
-credit-only header is sent whenever returns wait and no message can go. The
+credit-only header is sent whenever returns wait and no message can go. A
+slot that the home or snoop responder frees is counted for return one cycle
+later, because the pop follows their late ready. The
 flit register is followed by a skid register, so ``lnk_tx_ready`` steers
 only those two registers. The request room of a remote home is the not-full
 state of its read or writeback staging queue, and the room of the local home
@@ -294,8 +310,10 @@ unpacked, and its two data flits fill that line in message order. A response
 waits for queue room, which always comes because the home and requester
 always take responses. A credited message never waits, and one that finds its
 queue full is dropped as a credit error. Credit returns reach the transmit
-side one cycle after their header is released. Local and remote responses
-join the unit channels through a round-robin merge with one register.
+side one cycle after their header is released. The credited queues select
+their next count and read pointer among values computed before the late pop
+arrives. Local and remote responses join the unit channels through a
+round-robin merge with one register.
 
 .. list-table:: Link layer size and timing (``make synth``)
    :header-rows: 1
