@@ -144,3 +144,133 @@
     if (tracker_hits == 0) error("no snoop found a writeback tracker");
     if (dirty_given == 0) error("no snoop took dirty data from the llc");
   endtask
+
+  // eight reads fill the ways of a set, a ninth waits for a way while a snoop of its region passes
+  task automatic test_pinned_set_snoop();
+    int waited;
+    setup_system(3);
+    ev_on = 1;
+    steady_links(20);
+    snp_delay_max = 0;
+    waited = 0;
+    for (int t = 0; t < 6; t++) begin
+      region_t regions[9];
+      line_t waiting;
+      line_t other;
+      longint start;
+      ev_t ser;
+      ev_t last;
+      int count;
+      for (int k = 0; k < 9; k++) regions[k] = region_at(1, 100 + 3 * t) + 36'(k << 10);
+      waiting = line_at(regions[8], 3 + t);
+      other = line_at(regions[8], 20 + t);
+      start = cycle;
+
+      // eight reads take the eight ways and pin them while their fills are held. none of them may
+      // get Retry, because until a fill is released no tracker of the set retires.
+      rsp_ready_pct = 0;
+      for (int k = 0; k < 8; k++) push_read(0, line_at(regions[k], t), 0);
+      for (int k = 0; k < 8; k++) begin
+        while (count_events(EV_SER, 0, line_at(regions[k], t), -1, start) == 0 && cycle - start < 2000)
+          @(posedge sock_clk[0]);
+        if (count_events(EV_SER, 0, line_at(regions[k], t), -1, start) == 0)
+          error($sformatf("trial %0d: read %0d of eight new regions found no way in a set with a free way",
+                          t, k));
+      end
+      push_read(0, waiting, t % 2);
+      wait_cycles(40);
+      if (count_events(EV_SER, 0, waiting, -1, start) != 0)
+        error($sformatf("trial %0d: read of line=%h found a way in a set with every way pinned", t, waiting));
+
+      // s2 misses in the region and snoops s0 while that read waits
+      push_read(2, other, t % 3 == 0);
+      while (count_events(EV_SER, 2, other, -1, start) == 0 && cycle - start < 5000) @(posedge sock_clk[0]);
+      if (find_event(EV_SER, 2, other, -1, start).sset[0] != 1'b1)
+        error($sformatf("trial %0d: s2 read of a region new to it did not snoop s0", t));
+      wait_cycles(120);
+      if (count_events(EV_SER, 0, waiting, -1, start) == 0) waited++;
+
+      rsp_ready_pct = 100;
+      for (int k = 0; k < 8; k++) wait_filled(0, line_at(regions[k], t), start);
+      wait_filled(2, other, start);
+      wait_filled(0, waiting, start);
+      drain($sformatf("trial %0d", t));
+
+      // looked up after the snoop, so it snooped s2 and kept its completion
+      sers_of(0, waiting, start, ser, last, count);
+      if (count == 0) error($sformatf("trial %0d: read of line=%h never serialized", t, waiting));
+      else if (!ser.sset[2])
+        error($sformatf("trial %0d: read of line=%h looked up after the snoop of s2 and snooped %b", t,
+                        waiting, ser.sset));
+      if (count_events(EV_REQ, 0, waiting, 1, start) != 0 || count > 1)
+        error($sformatf("trial %0d: read of line=%h was marked by a snoop that came before its lookup", t,
+                        waiting));
+      system_checks++;
+    end
+    rsp_ready_pct = 70;
+    check_memory(1);
+    flush_all();
+    check_memory(0);
+    test_counts = $sformatf("waited_through_snoop=%0d ", waited);
+    if (waited == 0) error("no read was still waiting when the snoop of its region passed");
+  endtask
+
+  // writeback searches held back by snp_wbq back-pressure. the parking register takes over a held search one cycle after the tracker starts to wait, so
+  // the port may stay idle for that one cycle
+  bit wbq_watch = 0;
+  int wbq_idle = 0;
+  longint wbq_parked_cycles = 0;
+
+  always @(posedge sock_clk[0]) begin
+    if (wbq_watch) begin
+      if (|g_sock[0].u_bridge.u_snp.trk_wbq_wait && !g_sock[0].u_bridge.rqt_wbq_ready) wbq_parked_cycles++;
+      if (|g_sock[0].u_bridge.u_snp.trk_wbq_wait && g_sock[0].u_bridge.rqt_wbq_ready &&
+          !g_sock[0].u_bridge.snp_wbq_valid)
+        wbq_idle++;
+      else
+        wbq_idle = 0;
+      if (wbq_idle > 1) begin
+        error("a held writeback search was not issued while snp_wbq was ready and idle");
+        finish_test("");
+      end
+    end
+  end
+
+  task automatic test_search_backpressure();
+    setup_system(3);
+    ev_on = 1;
+    steady_links(20);
+    snp_delay_max = 0;
+    wbq_watch = 1;
+    for (int r = 0; r < 4; r++) begin
+      region_t regions[4];
+      line_t reads[$];
+      longint start;
+      for (int k = 0; k < 4; k++) begin
+        regions[k] = region_at(1, 320 + 4 * r + k);
+        read_line(0, line_at(regions[k], 0), 0);
+      end
+      drain($sformatf("learn %0d", r));
+
+      // reads of lines s0 does not hold, so s0 answers them without the llc. ready is forced at its
+      // driver inside the requester, so the requester and the responder see the same stall.
+      start = cycle;
+      force g_sock[0].u_bridge.u_rqt.rqt_wbq_ready = 1'b0;
+      for (int k = 0; k < 4; k++)
+        for (int j = 1; j < 4; j++) begin
+          reads.push_back(line_at(regions[k], 8 * j + r));
+          push_read(1 + (j % 2), reads[$], (k + j) % 2);
+        end
+      wait_cycles(150 + 40 * r);
+      release g_sock[0].u_bridge.u_rqt.rqt_wbq_ready;
+
+      foreach (reads[i]) wait_filled(1 + ((i % 3 + 1) % 2), reads[i], start);
+      drain($sformatf("round %0d", r));
+      check_memory(1);
+    end
+    wbq_watch = 0;
+    flush_all();
+    check_memory(0);
+    test_counts = $sformatf("searches_held_cycles=%0d ", wbq_parked_cycles);
+    if (wbq_parked_cycles == 0) error("no writeback search was held back");
+  endtask

@@ -1645,6 +1645,8 @@ module tb_top;
       "snoop_then_read": test_snoop_then_read();
       "wb_meets_binv": test_wb_meets_binv();
       "snoop_burst_wb": test_snoop_burst_wb();
+      "pinned_set_snoop": test_pinned_set_snoop();
+      "search_backpressure": test_search_backpressure();
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
