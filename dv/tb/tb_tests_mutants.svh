@@ -274,3 +274,32 @@
     test_counts = $sformatf("searches_held_cycles=%0d ", wbq_parked_cycles);
     if (wbq_parked_cycles == 0) error("no writeback search was held back");
   endtask
+
+  // link errors of different kinds on two ports in the same cycle: both reported, port 0 first
+  task automatic test_link_errors_same_cycle();
+    logic [255:0] type3[$];
+    logic [255:0] credit[$];
+    setup_system(3);
+    build_pools(3);
+    type3.push_back(flit_of_type(2'd3));
+    credit.push_back(flit_with_credit(0, 7));
+    for (int t = 0; t < 4; t++) begin
+      bit flit_first;
+      flit_first = (t % 2 == 0);
+      apb_write(0, ADDR_ERR_STATUS, 32'hf);
+      @(negedge sock_clk[0]);
+      sys_inject(0, 0, flit_first ? type3 : credit);
+      sys_inject(0, 1, flit_first ? credit : type3);
+      wait_cycles(40);
+      expect_errors(0, 4'b0011, $sformatf("trial %0d: errors on two ports in one cycle", t));
+      expect_err_info(0, 0, flit_first ? ERR_FLIT : ERR_CREDIT, $sformatf("trial %0d: lower port first", t));
+      system_checks++;
+    end
+    apb_write(0, ADDR_ERR_STATUS, 32'hf);
+    for (int s = 1; s < 3; s++) expect_errors(s, 4'b0000, "bridge without errors");
+    traffic_on(4'b0111, 300);
+    traffic_off("after the errors");
+    expect_errors(0, 4'b0000, "after the errors");
+    check_memory(1);
+    test_counts = $sformatf("pairs=%0d ", system_checks);
+  endtask

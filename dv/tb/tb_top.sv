@@ -1647,6 +1647,7 @@ module tb_top;
       "snoop_burst_wb": test_snoop_burst_wb();
       "pinned_set_snoop": test_pinned_set_snoop();
       "search_backpressure": test_search_backpressure();
+      "link_errors_same_cycle": test_link_errors_same_cycle();
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
