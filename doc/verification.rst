@@ -482,6 +482,22 @@ built for never happened. A, B and C are sockets 0, 1 and the last socket.
        fills and memory are checked by the reference model. At least one
        snoop must be answered from a writeback tracker and one with dirty
        LLC data.
+   * - ``pinned_set_snoop``
+     - 3
+     - In six trials A reads lines of eight new regions of one filter set with
+       every fill held, so all eight ways are pinned. Each of the eight must
+       be serialized while the fills are held. A ninth read of a new region
+       of the set must wait, and C then misses in that region and snoops A.
+       After the fills are released the ninth read must be serialized once,
+       with C in its snoop set, and never replayed.
+   * - ``search_backpressure``
+     - 3
+     - In four rounds A learns four regions, then B and C read 12 lines of
+       them that A does not hold while ``snp_wbq`` ready is held low at A
+       for 150 to 270 cycles, so A's searches wait. While ready is high, a
+       search must not wait for two cycles in a row with the port idle. The
+       reads must fill and memory must match, and at least one search must
+       have been held back.
 
 The scenarios of the protocol model map onto these tests as follows. MC-1 is
 ``backinv_meets_snoop``, MC-2 is ``dr02_given``, MC-3 is
@@ -877,6 +893,12 @@ memory, as the interface specification requires of a socket reset alone.
        return above the grant on the other port one cycle later, in four
        orders of port and error. ``ERR_STATUS`` must show both errors and
        ``ERR_INFO`` the first, with its port. Random traffic follows.
+   * - ``link_errors_same_cycle``
+     - 3
+     - Socket 0 receives a reserved flit type on one port and a read credit
+       return above the grant on the other in the same cycle, in four trials
+       that swap the two errors between the ports. ``ERR_STATUS`` must show both errors and
+       ``ERR_INFO`` the error of port 0. Random traffic follows.
    * - ``epoch_line``
      - 4
      - In three trials socket 0 sends an unsnooped RdOwn of line x of a
