@@ -15,7 +15,7 @@ SIM_SCRIPT := $(SIM_TEAM)
 endif
 TESTS ?= dv/tests/tests.txt
 
-.PHONY: all ci lint test elab mutants planted model latency throughput snoop_ratio mode_stop clean synth
+.PHONY: all ci lint test elab mutants mutant_proofs planted model latency throughput snoop_ratio mode_stop clean synth
 
 all: ci
 
@@ -44,6 +44,10 @@ run:
 # one-line rtl faults, each run against the test that must catch it
 mutants:
 	dv/mutants/run.sh $(SIM_SCRIPT)
+
+# equivalence proofs of the planted faults that no test can catch, outside ci
+mutant_proofs:
+	dv/mutants/equiv.sh
 
 # deliberate test bugs, each on a copy, each caught by its test
 planted:

@@ -42,16 +42,18 @@ run_one() {
 export -f run_one
 export work root sim
 
-# rows without a catching test are listed survivors and are not run
+# rows without a catching test are listed survivors or proved equivalent, and are not run
 tail -n +2 "$table" | while IFS=$'\t' read -r id unit file line kind old new test expect; do
   [ "$expect" = killed ] || continue
   [ "$units" != "  " ] && [[ "$units" != *" $unit "* ]] && continue
   printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
-done | xargs -0 -n 7 -P "${MUTANT_JOBS:-4}" bash -c 'run_one "$@"' _ | tee "$work/results.txt"
+done | xargs -0 -r -n 7 -P "${MUTANT_JOBS:-4}" bash -c 'run_one "$@"' _ | tee "$work/results.txt"
 
 killed=$(grep -c '^KILLED' "$work/results.txt")
 other=$(grep -vc '^KILLED' "$work/results.txt")
 survivors=$(tail -n +2 "$table" | awk -F'\t' '$9 == "survives"' | wc -l)
+equivalent=$(tail -n +2 "$table" | awk -F'\t' '$9 == "equivalent"' | wc -l)
 echo "listed survivors, not run: $survivors"
+echo "listed equivalent, not run (make mutant_proofs): $equivalent"
 echo "$killed passed, $other failed"
 [ "$other" -eq 0 ] && [ "$killed" -gt 0 ]
