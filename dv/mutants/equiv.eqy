@@ -10,6 +10,8 @@ async2sync
 
 [match *]
 @NOMATCH@
+[collect *]
+@GROUP@
 [strategy sat]
 use sat
 depth 2

@@ -12,10 +12,10 @@ ids=${*:-$(tail -n +2 "$proofs" | cut -f1)}
 
 prove() {
   local id=$1
-  local row top boxed unmatched unit file line old new
+  local row top boxed unmatched grouped unit file line old new
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
   IFS=$'\t' read -r _ unit file line _ old new _ _ <<< "$row"
-  IFS=$'\t' read -r _ top boxed unmatched < <(awk -F'\t' -v id="$id" '$1 == id' "$proofs")
+  IFS=$'\t' read -r _ top boxed unmatched grouped < <(awk -F'\t' -v id="$id" '$1 == id' "$proofs")
   if [ -z "$row" ] || [ -z "$top" ]; then echo "ERROR  m$id: no row"; return 1; fi
 
   local dir=$work/m$id
@@ -42,14 +42,21 @@ prove() {
     done
   done
 
-  # nets that differ by design and are compared only through what reads them
+  # nets compared only through the logic that reads them
   local nomatch=""
   for pattern in $unmatched; do
     [ "$pattern" = - ] && continue
     nomatch+="gold-nomatch $pattern\\ngate-nomatch $pattern\\n"
   done
 
-  sed -e "s#@TOP@#$top#g" -e "s#@BOXES@#$boxes#g" -e "s#@NOMATCH@#$nomatch#" \
+  # wide buses that only carry wiring, proved as one partition each
+  local group=""
+  for pattern in $grouped; do
+    [ "$pattern" = - ] && continue
+    group+="group $pattern\\n"
+  done
+
+  sed -e "s#@TOP@#$top#g" -e "s#@BOXES@#$boxes#g" -e "s#@NOMATCH@#$nomatch#" -e "s#@GROUP@#$group#" \
       -e "s#@FILES_GOLD@#$(echo $files | sed 's#\(^\| \)# gold/#g')#" \
       -e "s#@FILES_GATE@#$(echo $files | sed 's#\(^\| \)# gate/#g')#" \
       "$root/dv/mutants/equiv.eqy" > "$dir/m$id.eqy"
