@@ -47,52 +47,96 @@ line were updated. No row lost its line in that split.
 fault counts as caught when the test reports FAIL or an assertion fires. A
 build error or a wall-clock time-out is not a catch.
 
-Survivors
----------
+Rows 8, 19 and 20 survived until tests were written for them. Row 8 (the
+error sources taken are all ones) is caught by ``top/link_errors_same_cycle``.
+The faulty line is the clear inside the pick, so whenever a source is
+reported every other pending source is taken with it and its error is lost.
+That needs two sources pending at once, which the earlier tests never
+produced because they injected errors far apart or in consecutive cycles. The
+test puts a malformed flit on one port and a credit overflow on the other in
+the same cycle and requires both ERR_STATUS bits, with the lower port in
+ERR_INFO.
 
-Six faults survive the tests as they stand. Each is either a gap in the
-tests, listed here and in the known issues of the README, or equivalent.
+Row 19 (a new read tracker counts as looked up before its lookup) is caught
+by ``top/pinned_set_snoop``. The looked-up flag also decides which ways a
+tracker pins, so under the fault a tracker that has not looked up pins the way
+left from its previous read, its own read included. When eight reads of new
+regions fill a set, the last of them can then find every way pinned and get
+Retry. The test holds the fills so that no tracker of the set retires, and
+requires all eight reads to be serialized while the fills are held. Only the
+first trial catches the fault. There every tracker is fresh from reset, so
+each one pins way 0 before its lookup, and way 0 is the way left for the last
+read. The extra replays expected of this fault do not occur, because a snoop
+marks only trackers that are sending their request or waiting for its
+completion, and those have all looked up.
 
-.. list-table:: Surviving faults
+Row 20 (a writeback search that finds its port busy is never parked) is
+caught by ``top/search_backpressure``. The search port was never busy in the
+other tests. The test holds ``snp_wbq`` ready low at one bridge while snoops
+that need no LLC snoop arrive, and then requires every held search to be
+issued once the port is ready and idle. The check allows one idle cycle for
+the hand-over to the parking register. That allowance comes from the design,
+because the specification only says that such a search is issued later when
+the port is taken.
+
+Equivalent faults
+-----------------
+
+Three faults cannot change what the bridge does and are proved equivalent to
+the design. ``make mutant_proofs`` runs the proofs with eqy outside CI. The
+rows and the black boxes of each proof are listed in
+``dv/mutants/equiv.tsv``. The team's equivalence checker proves a netlist
+against RTL and does not read RTL as the candidate, so it cannot run these
+proofs (Team tools).
+
+``dv/mutants/equiv.sh`` copies the tree twice, applies the row's line to the
+second copy in the same way as ``dv/mutants/run.sh``, and reads both copies
+with the same script. The submodules of the proved module are black boxes in
+both copies. This is sound because a box is identical in both copies, its
+outputs are free inputs of the proof and its inputs are compared like
+outputs. Row 7 changes an output of ``aeg_lnk``, so it is proved on
+``aeg_top`` with every unit but ``aeg_lnk`` and ``aeg_cfg`` as a black box.
+
+A net that differs by design is left unmatched, so it is compared through the
+logic that reads it. For row 7 this is the error code, and its valid is left
+unmatched with it, because a cut at the valid alone would let the proof pair a
+report with an idle code. Buses that only carry wiring (the flits, data and
+messages of ``aeg_lnk``) are each proved as one partition to keep the count
+down. Asynchronous resets are converted to synchronous ones in both copies.
+Every partition is proved by induction with the SAT solver of Yosys, or by
+ABC's PDR engine when that does not finish within 10 s, so the proofs are
+unbounded.
+
+The times below were taken on a shared 8-core machine under heavy load, with
+two proof jobs. Rows 6 and 22 were run by ``make mutant_proofs`` and row 7 by
+``dv/mutants/equiv.sh 7``.
+
+.. list-table:: Equivalent faults
    :header-rows: 1
-   :widths: 6 8 40 46
+   :widths: 6 8 26 36 24
 
    * - Id
      - Unit
      - Fault
-     - Assessment
+     - Why it is equivalent
+     - Proof
    * - 6
      - aeg_rqt
      - A one-hot decode is built two bits wider before truncation
-     - Equivalent by inspection (the extra bits are zero and are cut off). No
-       equivalence proof has been run to the end yet.
+     - The extra bits are zero and are cut off by the width of the result.
+     - Proved on ``aeg_rqt``, 903 partitions, 3 min 50 s
    * - 7
      - aeg_lnk
      - The link error code is all ones while no error is reported
-     - Equivalent at the top by inspection (the code is read only with its
-       valid). Not proved.
-   * - 8
-     - aeg_lnk
-     - The error source taken is all ones while no error is pending
-     - Gap. ``top/link_errors`` injects errors far apart, and
-       ``top/link_errors_ports`` (errors on two ports in consecutive cycles,
-       seeds 1 and 2) does not catch it either.
-   * - 19
-     - aeg_rqt
-     - A new read tracker counts as looked up before its lookup
-     - Gap. From the tracker code, it should cause extra replays and keep
-       presence bits longer. ``top/snoop_then_read`` (seeds 1 and 2), which
-       checks the replays of reads around a snoop, does not catch it.
-   * - 20
-     - aeg_snp
-     - A writeback search that finds its port busy is never parked
-     - Gap. The search port is never busy in the tests, ``top/unexpected``
-       seed 1 included.
+     - ``aeg_cfg`` is the only reader and takes the code only with
+       ``lnk_err_valid``.
+     - Proved on ``aeg_top``, 928 partitions, 3 min 41 s
    * - 22
      - aeg_hom
      - A memory write of writeback tracker 48 also marks read tracker 48
-     - Equivalent by inspection (read trackers are 0 to 47, so the write is
-       out of range and changes nothing). Not proved.
+     - Read trackers are 0 to 47, so the write is out of range and changes
+       nothing.
+     - Proved on ``aeg_hom``, 1164 partitions, 9 min 55 s
 
 Deliberate test bugs
 --------------------

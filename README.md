@@ -87,9 +87,11 @@ and the register-header check, `make test` runs every test of
 that the tests catch, and `make planted` the deliberate test bugs. The
 targets are measured by tests of the list and can be run alone with
 `make latency`, `make throughput`, `make snoop_ratio` and `make mode_stop`.
-`make model` runs the protocol models and `make synth` the full-size
-synthesis, both outside CI. `make test SIM=verilator` runs the tests under
-Verilator instead of the team simulator. It builds the four benches first,
+`make model` runs the protocol models, `make mutant_proofs` the
+equivalence proofs of the planted faults that no test can catch, and
+`make synth` the full-size synthesis, all outside CI.
+`make test SIM=verilator` runs the tests under Verilator instead of the team
+simulator. It builds the four benches first,
 which took 77 s, 181 s, 23 s and 418 s (top level) with three compile jobs
 on a shared 8-core machine, and the whole list then ran with the same
 verdict for every row as under the team simulator, 21.5 minutes in all. The
@@ -168,5 +170,7 @@ The last `make synth` run gave a total negative slack of -93,710 ps over
   MC-7 (the replay mark taken ahead of the snoop's own lookup) is not
   reachable there. The liveness properties (drain and rejoin) are checked
   only in the lone-reset run, and deadlock by the stuttering check.
-- Six of the thirty planted faults survive the tests, and no equivalence
-  proof has been run for the three judged equivalent (`doc/mutants.rst`).
+- Three of the thirty planted faults cannot change the bridge's behaviour
+  and are proved equivalent by `make mutant_proofs`, which runs outside CI
+  because it takes about 20 minutes (`doc/mutants.rst`). The other 27 are
+  caught by `make mutants`.
