@@ -107,9 +107,8 @@ Every partition is proved by induction with the SAT solver of Yosys, or by
 ABC's PDR engine when that does not finish within 10 s, so the proofs are
 unbounded.
 
-The times below were taken on a shared 8-core machine under heavy load, with
-two proof jobs. Rows 6 and 22 were run by ``make mutant_proofs`` and row 7 by
-``dv/mutants/equiv.sh 7``.
+The times below were taken by one run of ``make mutant_proofs`` (14 min 38 s
+in all) on a shared 8-core machine under heavy load, with two proof jobs.
 
 .. list-table:: Equivalent faults
    :header-rows: 1
@@ -124,19 +123,19 @@ two proof jobs. Rows 6 and 22 were run by ``make mutant_proofs`` and row 7 by
      - aeg_rqt
      - A one-hot decode is built two bits wider before truncation
      - The extra bits are zero and are cut off by the width of the result.
-     - Proved on ``aeg_rqt``, 903 partitions, 3 min 50 s
+     - Proved on ``aeg_rqt``, 903 partitions, 2 min 27 s
    * - 7
      - aeg_lnk
      - The link error code is all ones while no error is reported
      - ``aeg_cfg`` is the only reader and takes the code only with
        ``lnk_err_valid``.
-     - Proved on ``aeg_top``, 928 partitions, 3 min 41 s
+     - Proved on ``aeg_top``, 928 partitions, 3 min 17 s
    * - 22
      - aeg_hom
      - A memory write of writeback tracker 48 also marks read tracker 48
      - Read trackers are 0 to 47, so the write is out of range and changes
        nothing.
-     - Proved on ``aeg_hom``, 1164 partitions, 9 min 55 s
+     - Proved on ``aeg_hom``, 1164 partitions, 8 min 51 s
 
 Deliberate test bugs
 --------------------

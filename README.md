@@ -172,5 +172,5 @@ The last `make synth` run gave a total negative slack of -93,710 ps over
   only in the lone-reset run, and deadlock by the stuttering check.
 - Three of the thirty planted faults cannot change the bridge's behaviour
   and are proved equivalent by `make mutant_proofs`, which runs outside CI
-  because it takes about 20 minutes (`doc/mutants.rst`). The other 27 are
+  because it takes about 15 minutes (`doc/mutants.rst`). The other 27 are
   caught by `make mutants`.
