@@ -1662,6 +1662,9 @@ module tb_top;
       "mask_random": test_mask_random();
       "leave_random": test_leave_random();
       "random_upgrade": test_random_upgrade(3);
+      "pinned_set_snoop": test_pinned_set_snoop();
+      "search_backpressure": test_search_backpressure();
+      "link_errors_same_cycle": test_link_errors_same_cycle();
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
