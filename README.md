@@ -148,7 +148,9 @@ The last `make synth` run gave a total negative slack of -93,710 ps over
 - Set reservations bound the wait of the read or sweep that holds a set's
   reservation, not of the other reads of that set, which re-enter on the
   256-cycle limit. In `rfa/random_starve`, where new regions keep arriving in
-  a set with one active way, a read waited up to 9,417 cycles (seeds 1 to 5).
+  a set with one active way, a read waited up to 9,417 cycles (seeds 1 to 5)
+  and up to 16,547 cycles over seeds 11 to 25 (seed 13,
+  `make run BENCH=rfa T=random_starve S=13`).
   When all four reservations are in use a waiting read takes none, and a
   holder whose victim has lines has no bound while no slot is free.
 - `REQ_EN` resets to 1, so a socket that is reset alone accepts reads before
