@@ -70,10 +70,13 @@ arrives. A mark and a CompData in the same cycle drop the completion and
 replay the request. The writeback search also finds a tracker after WbGo if
 its data has not been given, and the WbData is then sent cancelled.
 
-A CompData or WbGo whose tracker is not in the state that waits for it (or
-that names no tracker) changes nothing, and is reported on ``rqt_err`` in the
-next cycle with code UNEXPECTED. The source socket, opcode and line address
-bits 21:0 form the info. The address is not compared with the tracker's.
+A CompData or WbGo whose tracker is not in the state that waits for it, that
+names no tracker, or whose line differs from the tracker's, changes nothing and
+is reported on ``rqt_err`` in the next cycle with code UNEXPECTED. The source
+socket, opcode and line address bits 21:0 form the info. The named tracker's
+address is selected by the tracker number and compared in the cycle the
+message arrives, so a matching CompData reaches ``llc_rsp`` with no added
+cycle.
 
 .. list-table:: Requester timing after each round (``make synth``, slow corner, 1,667 ps)
    :header-rows: 1

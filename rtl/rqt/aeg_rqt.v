@@ -436,6 +436,7 @@ module aeg_rqt (
   aeg_rqt_rx #(
       .N(N),
       .ID_W(ID_W),
+      .LINE_W(LINE_W),
       .MSG_W(AEG_MSG_W),
       .SOCKS(SOCKS),
       .HID_W(AEG_HOM_W),
@@ -448,6 +449,7 @@ module aeg_rqt (
       .rqt_in_ready(rqt_in_ready),
       .lnk_rqt_msg(lnk_rqt_msg),
       .lnk_rqt_src(lnk_rqt_src),
+      .trk_addr(trk_addr),
       .in_comp(in_comp),
       .is_rd(is_rd),
       .trk_mark(trk_mark),

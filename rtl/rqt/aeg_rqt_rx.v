@@ -1,6 +1,7 @@
 module aeg_rqt_rx #(
     parameter N = 96,
     parameter ID_W = 7,
+    parameter LINE_W = 42,
     parameter MSG_W = 80,
     parameter SOCKS = 4,
     parameter HID_W = 6,
@@ -14,12 +15,13 @@ module aeg_rqt_rx #(
     input wire lnk_rqt_valid,
     output wire rqt_in_ready,
     /* verilator lint_off UNUSEDSIGNAL */
-    // the error report keeps only the low address bits
+    // the valid, socket, flag and reserved fields are not read
     input wire [MSG_W-1:0] lnk_rqt_msg,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [1:0] lnk_rqt_src,
 
     // tracker states
+    input wire [N*LINE_W-1:0] trk_addr,
     input wire [N-1:0] in_comp,
     input wire [N-1:0] is_rd,
     input wire [N-1:0] trk_mark,
@@ -54,10 +56,21 @@ module aeg_rqt_rx #(
   assign in_hid = lnk_rqt_msg[AEG_MSG_HID_LSB+:HID_W];
   assign in_set = lnk_rqt_msg[AEG_MSG_SET_LSB+:SOCKS];
   assign in_st  = lnk_rqt_msg[AEG_MSG_ST_LSB+:2];
+  wire [LINE_W-1:0] in_addr = lnk_rqt_msg[AEG_MSG_ADDR_LSB+:LINE_W];
 
   wire in_cd = in_fire && (in_opc == AEG_MSG_COMP_DATA);
   wire in_wg = in_fire && (in_opc == AEG_MSG_WB_GO);
-  wire [N-1:0] in_oh = decode(in_rid);
+  // the named tracker must also hold the message's line
+  wire [N-1:0] rid_oh = decode(in_rid);
+  reg [LINE_W-1:0] rid_addr;
+  integer k;
+  always @(*) begin
+    rid_addr = {LINE_W{1'b0}};
+    for (k = 0; k < N; k = k + 1) begin
+      rid_addr = rid_addr | (trk_addr[k*LINE_W+:LINE_W] & {LINE_W{rid_oh[k]}});
+    end
+  end
+  wire [N-1:0] in_oh = (rid_addr == in_addr) ? rid_oh : {N{1'b0}};
   wire [N-1:0] cd_oh = in_cd ? in_oh & in_comp & is_rd : {N{1'b0}};
   assign wg_oh = in_wg ? in_oh & in_comp & ~is_rd : {N{1'b0}};
 
@@ -67,7 +80,7 @@ module aeg_rqt_rx #(
   assign cd_drop = cd_oh & cd_marked;
   assign rqt_in_ready = init;
 
-  // a message that no tracker waits for is dropped and reported
+  // a message that no tracker waits for, or for another line, is dropped and reported
   localparam ERR_ADDR_W = 22;
   localparam [ERR_W-1:0] ERR_CODE = AEG_ERR_UNEXPECTED;
 
@@ -82,7 +95,7 @@ module aeg_rqt_rx #(
       rqt_err_valid <= unexpected;
       if (unexpected) begin
         rqt_err_code <= ERR_CODE;
-        rqt_err_info <= {lnk_rqt_msg[AEG_MSG_ADDR_LSB+:ERR_ADDR_W], ERR_CODE, in_opc, lnk_rqt_src};
+        rqt_err_info <= {in_addr[ERR_ADDR_W-1:0], ERR_CODE, in_opc, lnk_rqt_src};
       end
     end
   end

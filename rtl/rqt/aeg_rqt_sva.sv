@@ -33,7 +33,7 @@ module aeg_rqt_sva (
     input wire [66:0] rqt_mrg_op,
     input wire lnk_rqt_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    // the report keeps the low address bits
+    // the checks read the opcode, line and tracker fields only
     input wire [79:0] lnk_rqt_msg,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [1:0] lnk_rqt_src,
@@ -126,14 +126,17 @@ module aeg_rqt_sva (
       rqt_mrg_op
   ));
 
-  // a completion or grant that no tracker waits for is reported and changes nothing
+  // a completion or grant that its tracker does not wait for, or names another line, is
+  // reported and changes nothing
   localparam [3:0] ERR_UNEXPECTED = 4'd2;
   wire [3:0] in_opc = lnk_rqt_msg[4:1];
   wire [6:0] in_rid = lnk_rqt_msg[53:47];
   wire [127:0] comp_rows = {32'd0, in_comp};
   wire [127:0] rd_rows = {32'd0, is_rd};
   wire in_taken = lnk_rqt_valid && rqt_in_ready;
-  wire in_waited = comp_rows[in_rid] && ((in_opc == MSG_COMP_DATA) == rd_rows[in_rid]);
+  wire [128*42-1:0] addr_rows = {{(32 * 42) {1'b0}}, trk_addr};
+  wire in_waited = comp_rows[in_rid] && ((in_opc == MSG_COMP_DATA) == rd_rows[in_rid]) &&
+      (addr_rows[in_rid*42+:42] == lnk_rqt_msg[46:5]);
   wire in_unexpected = in_taken && ((in_opc == MSG_COMP_DATA) || (in_opc == MSG_WB_GO)) &&
       !in_waited;
   wire [31:0] in_info = {lnk_rqt_msg[26:5], ERR_UNEXPECTED, in_opc, lnk_rqt_src};

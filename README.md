@@ -154,10 +154,6 @@ The last `make synth` run gave a total negative slack of -93,710 ps over
 - `REQ_EN` resets to 1, so a socket that is reset alone accepts reads before
   the other sockets have added it back. The join procedure of the
   specification assumes software holds them off.
-- The requester matches an unexpected CompData or WbGo by tracker number
-  only, so a stray message for a busy tracker with another address is taken
-  as its own. The test of unexpected messages sends them to idle trackers
-  only.
 - The event counters for lookups, hits, allocations and victims are checked
   by `top/counters` against bounds and sums, not exact values.
 - A receive port unpacks one message per cycle, so a header flit with three
