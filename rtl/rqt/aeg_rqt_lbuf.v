@@ -52,7 +52,27 @@ module aeg_rqt_lbuf #(
   localparam QCNT_W = 3;
   localparam [1:0] BOTH_HALVES = 2'b11;
 
-  // fill buffer
+  // fill buffer. a completion is written one cycle late to keep the tracker search off
+  // the macro's write enable. its fill reads the row two cycles after arrival at the
+  // earliest, so the late write is never missed.
+  reg cd_write_q;
+  reg [ROW_W-1:0] cd_row_q;
+  reg [DATA_W-1:0] cd_data_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cd_write_q <= 1'b0;
+      cd_row_q   <= {ROW_W{1'b0}};
+    end else begin
+      cd_write_q <= cd_write;
+      cd_row_q   <= cd_row;
+    end
+  end
+
+  always @(posedge clk) begin
+    cd_data_q <= cd_data;
+  end
+
   aeg_rf_1r1w_512 #(
       .ROWS  (ROWS),
       .ADDR_W(ROW_W)
@@ -61,10 +81,10 @@ module aeg_rqt_lbuf #(
       .read (fill_read),
       .raddr(fill_row),
       .rdata(fill_rdata),
-      .write(cd_write),
-      .waddr(cd_row),
+      .write(cd_write_q),
+      .waddr(cd_row_q),
       .whalf(BOTH_HALVES),
-      .wdata(cd_data)
+      .wdata(cd_data_q)
   );
 
   // writeback write port, back-invalidation data first

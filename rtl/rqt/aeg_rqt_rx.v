@@ -60,17 +60,16 @@ module aeg_rqt_rx #(
 
   wire in_cd = in_fire && (in_opc == AEG_MSG_COMP_DATA);
   wire in_wg = in_fire && (in_opc == AEG_MSG_WB_GO);
-  // the named tracker must also hold the message's line
-  wire [N-1:0] rid_oh = decode(in_rid);
-  reg [LINE_W-1:0] rid_addr;
-  integer k;
-  always @(*) begin
-    rid_addr = {LINE_W{1'b0}};
-    for (k = 0; k < N; k = k + 1) begin
-      rid_addr = rid_addr | (trk_addr[k*LINE_W+:LINE_W] & {LINE_W{rid_oh[k]}});
+  // every tracker's line is compared with the message's, beside the id decode, so the
+  // check adds no select of the named tracker's address to the completion path
+  wire [N-1:0] line_hit;
+  genvar i;
+  generate
+    for (i = 0; i < N; i = i + 1) begin : g_line
+      assign line_hit[i] = (trk_addr[i*LINE_W+:LINE_W] == in_addr);
     end
-  end
-  wire [N-1:0] in_oh = (rid_addr == in_addr) ? rid_oh : {N{1'b0}};
+  endgenerate
+  wire [N-1:0] in_oh = decode(in_rid) & line_hit;
   wire [N-1:0] cd_oh = in_cd ? in_oh & in_comp & is_rd : {N{1'b0}};
   assign wg_oh = in_wg ? in_oh & in_comp & ~is_rd : {N{1'b0}};
 
@@ -93,7 +92,8 @@ module aeg_rqt_rx #(
       rqt_err_info  <= 32'd0;
     end else begin
       rqt_err_valid <= unexpected;
-      if (unexpected) begin
+      // code and info are loaded for every completion and grant, and read only with valid
+      if (in_cd || in_wg) begin
         rqt_err_code <= ERR_CODE;
         rqt_err_info <= {in_addr[ERR_ADDR_W-1:0], ERR_CODE, in_opc, lnk_rqt_src};
       end
