@@ -141,8 +141,10 @@ module aeg_rqt_lbuf #(
   wire [ROWS-1:0] ok_rows = {{(ROWS - N) {1'b0}}, data_ok};
   wire wbq_wants = head_valid && head_hit && ok_rows[head_row];
   wire wbq_grant = wbq_wants && (!rsp_wants || prio_wbq_q);
-  // offered to responses from registered state, so it stays off the tracker picks
-  assign rsp_port_ok = !(prio_wbq_q && head_valid && head_hit);
+  // offered to responses from the priority and the count only, so the queue's head entry
+  // stays off the tracker picks. a miss at the head holds responses back for the one
+  // cycle in which it pops.
+  assign rsp_port_ok = !(prio_wbq_q && head_valid);
 
   wire head_pop = head_valid && (!head_hit || wbq_grant);
   wire wb_read = wbq_grant || rsp_read;

@@ -178,11 +178,22 @@ module aeg_rqt_tx #(
   reg [1:0] lock_dst_q;
   reg [ID_W-1:0] lock_id_q;
 
+  // the pick is registered and its record selected in the next cycle, when it is written
+  // into its head. the fields of a tracker that waits to send do not change meanwhile.
+  reg stage_valid_q;
+  reg [SLOT_W-1:0] stage_slot_q;
+  reg [N-1:0] stage_pick_q;
+  reg [ID_W-1:0] stage_id_q;
+
+  wire [SLOTS-1:0] stage_oh = stage_valid_q ? ({{(SLOTS - 1) {1'b0}}, 1'b1} << stage_slot_q) :
+      {SLOTS{1'b0}};
+  wire [SLOTS-1:0] slot_busy = head_valid_q | stage_oh;
+
   // a tracker bids only while the head of its home and class is free
   wire [N-1:0] slot_free;
   generate
     for (i = 0; i < N; i = i + 1) begin : g_slot
-      assign slot_free[i] = !head_valid_q[{trk_wb[i], trk_home[i*2+:2]}];
+      assign slot_free[i] = !slot_busy[{trk_wb[i], trk_home[i*2+:2]}];
     end
   endgenerate
 
@@ -192,7 +203,8 @@ module aeg_rqt_tx #(
 
   aeg_rr_pick #(
       .N(N),
-      .W(ID_W)
+      .W(ID_W),
+      .ADVANCE_LATE(1)
   ) u_send_rr (
       .clk(clk),
       .rst_n(rst_n),
@@ -203,23 +215,32 @@ module aeg_rqt_tx #(
       .onehot(send_pick_oh)
   );
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // records share one width
-  wire [REC_W-1:0] send_sel = select(send_rec, send_pick_oh);
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [1:0] pick_home = send_sel[LINE_W+SOCKS+3+:2];
-  wire [LINE_W-1:0] pick_addr = send_sel[SOCKS+3+:LINE_W];
-  wire [SOCKS-1:0] pick_sset = send_sel[3+:SOCKS];
-  wire pick_wb = send_sel[2];
-  wire pick_own = send_sel[1];
-  wire pick_replay = send_sel[0];
-  wire [AEG_OPC_W-1:0] pick_opc = pick_wb ? AEG_MSG_WB_REQ :
-      (pick_own ? AEG_MSG_RD_OWN : AEG_MSG_RD_SHARED);
-  wire [SOCKS-1:0] pick_set = pick_wb ? NO_SOCKS : pick_sset;
-  wire pick_flg = !pick_wb && pick_replay;
-  wire [SLOT_W-1:0] pick_slot = {pick_wb, pick_home};
+  // head slot of the pick
+  reg [SLOT_W-1:0] pick_slot;
+  integer k;
+  always @(*) begin
+    pick_slot = {SLOT_W{1'b0}};
+    for (k = 0; k < N; k = k + 1) begin
+      pick_slot = pick_slot | ({trk_wb[k], trk_home[k*2+:2]} & {SLOT_W{send_pick_oh[k]}});
+    end
+  end
 
   assign send_load = send_any ? send_pick_oh : {N{1'b0}};
+
+  // record of the staged pick
+  /* verilator lint_off UNUSEDSIGNAL */
+  // records share one width, and the home is known from the slot
+  wire [REC_W-1:0] send_sel = select(send_rec, stage_pick_q);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [LINE_W-1:0] stage_addr = send_sel[SOCKS+3+:LINE_W];
+  wire [SOCKS-1:0] stage_sset = send_sel[3+:SOCKS];
+  wire stage_wb = send_sel[2];
+  wire stage_own = send_sel[1];
+  wire stage_replay = send_sel[0];
+  wire [AEG_OPC_W-1:0] stage_opc = stage_wb ? AEG_MSG_WB_REQ :
+      (stage_own ? AEG_MSG_RD_OWN : AEG_MSG_RD_SHARED);
+  wire [SOCKS-1:0] stage_set = stage_wb ? NO_SOCKS : stage_sset;
+  wire stage_flg = !stage_wb && stage_replay;
 
   // heads whose home has room, taken round-robin
   wire [SLOTS-1:0] head_ok = head_valid_q & req_room;
@@ -255,9 +276,12 @@ module aeg_rqt_tx #(
       1'b0
   );
   wire [1:0] res_dst = home_rows[res_id*2+:2];
-  wire sel_direct = !lock_valid_q && !head_any && res_send && req_room[{1'b0, res_dst}];
+  wire res_room = req_room[{1'b0, res_dst}];
+  wire sel_direct = !lock_valid_q && !head_any && res_send && res_room;
 
-  assign req_valid = lock_valid_q || sel_head || sel_direct;
+  // valid is the or of the three selects, written flat to keep the local room bit close
+  // to the home on the path of a local miss
+  assign req_valid = lock_valid_q || head_any || (res_send && res_room);
   assign req_msg   = lock_valid_q ? lock_msg_q : (sel_head ? head_msg_q[head_pick] : res_msg);
   assign req_dst   = lock_valid_q ? lock_dst_q : (sel_head ? head_pick[1:0] : res_dst);
   wire [ID_W-1:0] req_id = lock_valid_q ? lock_id_q : (sel_head ? head_id_q[head_pick] : res_id);
@@ -291,8 +315,8 @@ module aeg_rqt_tx #(
       if (sel_head) begin
         head_valid_q[head_pick] <= 1'b0;
       end
-      if (send_any) begin
-        head_valid_q[pick_slot] <= 1'b1;
+      if (stage_valid_q) begin
+        head_valid_q[stage_slot_q] <= 1'b1;
       end
       lock_valid_q <= req_valid && !req_ready;
       if (req_valid) begin
@@ -303,12 +327,26 @@ module aeg_rqt_tx #(
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q <= 1'b0;
+      stage_slot_q  <= {SLOT_W{1'b0}};
+      stage_pick_q  <= {N{1'b0}};
+      stage_id_q    <= {ID_W{1'b0}};
+    end else begin
+      stage_valid_q <= send_any;
+      stage_slot_q  <= pick_slot;
+      stage_pick_q  <= send_pick_oh;
+      stage_id_q    <= send_pick;
+    end
+  end
+
   always @(posedge clk) begin
-    if (send_any) begin
-      head_msg_q[pick_slot] <= msg_record(
-          pick_opc, pick_addr, send_pick, NO_HID, socket_id, pick_set, pick_flg
+    if (stage_valid_q) begin
+      head_msg_q[stage_slot_q] <= msg_record(
+          stage_opc, stage_addr, stage_id_q, NO_HID, socket_id, stage_set, stage_flg
       );
-      head_id_q[pick_slot] <= send_pick;
+      head_id_q[stage_slot_q] <= stage_id_q;
     end
   end
 
@@ -424,21 +462,26 @@ module aeg_rqt_tx #(
     end
   end
 
+  // the data registers are steered by the register states and the ready only, never by
+  // the pick. an entry loaded from the pick starts as zero, and a buffer read overwrites
+  // it on the next cycle.
   always @(posedge clk) begin
-    if (from_skid) begin
+    if (!out_free) begin
+      if (rsp_from_buf_q) begin
+        rsp_data_q <= wb_rdata;
+      end
+    end else if (skid_valid_q) begin
       rsp_data_q <= skid_data;
-    end else if (from_pick && !rsp_read) begin
+    end else begin
       rsp_data_q <= {DATA_W{1'b0}};
-    end else if (rsp_valid_q && rsp_from_buf_q) begin
-      rsp_data_q <= wb_rdata;
     end
   end
 
   always @(posedge clk) begin
-    if (to_skid && !rsp_read) begin
-      skid_data_q <= {DATA_W{1'b0}};
-    end else if (skid_from_buf_q) begin
+    if (skid_from_buf_q) begin
       skid_data_q <= wb_rdata;
+    end else if (!skid_valid_q) begin
+      skid_data_q <= {DATA_W{1'b0}};
     end
   end
 
