@@ -43,7 +43,11 @@ Requests wait in eight head registers, one for each home and class (read or
 writeback). A tracker bids for its head only while the head is free, and a
 head is offered on ``rqt_req`` only while its ``lnk_req_room`` bit is high,
 round-robin over the heads. A home without credits therefore holds one
-request in its head and never holds back the others. A lookup result whose
+request in its head and never holds back the others. The picked tracker is
+registered together with its head slot, which counts as taken from then on,
+and its record is selected and written into the head in the next cycle, so a
+request that waits for a head reaches ``rqt_req`` two cycles after its pick at
+the earliest. A lookup result whose
 home has room goes to ``rqt_req`` in its own cycle when no head is ready,
 which keeps the local miss at 6 cycles. A request that is offered and not
 taken, which the room rule allows only after a port is reinitialized, is kept
@@ -53,15 +57,21 @@ the cycle, trackers learn that their request was taken one cycle later.
 The requester keeps two line buffers of 128 by 512 bits instead of one,
 because CompData and a dirty back-invalidation response can both arrive in
 every cycle and neither can be held back. The fill buffer is written by
-CompData and read by fills. The writeback buffer is written by
+CompData and read by fills. The write takes place in the cycle after the
+CompData, from a register, and the fill of that tracker can read the row two
+cycles after the CompData at the earliest. The writeback buffer is written by
 back-invalidation responses and by ``llc_wb``, and its read port is shared by
 WbData and writeback-search answers with alternating priority. A WbData that
-needs the buffer bids only while the port is offered to responses, which is
-decided from the registered head of the search answer queue. When an
+needs the buffer bids only while the port is offered to responses. The port is
+withheld from responses while the search answers have priority and their queue
+is not empty, whether or not its head entry reads the buffer. When an
 ``llc_wb`` write meets a back-invalidation write, the ``llc_wb`` data waits in
 a holding register and ``llc_wb_ready`` drops for one cycle. Responses leave
 through an output register backed by a skid register, so a pick waits only
-for an empty skid register and the link's ready stays off the picks.
+for an empty skid register and the link's ready stays off the picks. The data
+of both registers is steered by their valid bits and the link's ready alone.
+An entry loaded from a pick starts with zero data, which a buffer read
+replaces in the next cycle.
 
 A read retires at its merge result, or at the CompAck handshake when no merge
 is needed, and pulses ``rqt_wake_*`` in the next cycle. A parked read
@@ -73,10 +83,10 @@ its data has not been given, and the WbData is then sent cancelled.
 A CompData or WbGo whose tracker is not in the state that waits for it, that
 names no tracker, or whose line differs from the tracker's, changes nothing and
 is reported on ``rqt_err`` in the next cycle with code UNEXPECTED. The source
-socket, opcode and line address bits 21:0 form the info. The named tracker's
-address is selected by the tracker number and compared in the cycle the
-message arrives, so a matching CompData reaches ``llc_rsp`` with no added
-cycle.
+socket, opcode and line address bits 21:0 form the info. The message's line is
+compared with the line of every tracker in the cycle it arrives, beside the
+decode of its tracker number, so a matching CompData reaches ``llc_rsp`` with
+no added cycle.
 
 .. list-table:: Requester timing after each round (``make synth``, slow corner, 1,667 ps)
    :header-rows: 1
@@ -106,12 +116,19 @@ cycle.
      - -185.8
      - -81,416.1 (1,049 endpoints)
      - 177,088
+   * - 4
+     - request pick registered before its head, response data and the read
+       port offer off the picks, line check beside the id decode, fill
+       buffer written a cycle late
+     - -182.7
+     - -8,589.2
+     - 181,461
 
-The requester still misses the clock. After the third round its worst path
-runs from a request head's valid bit through the free-head mask, the
-96-tracker request pick and the record select into the head register, and
-its ten worst endpoints are all bits of that register. Registering the pick before the head is
-written would take the select and the head decode off that path. A single
+The requester still misses the clock. After the fourth round its worst path
+runs from the fill candidates through the 96-tracker fill pick and its index
+encode into the fill output register, and the next endpoints are the read
+address of the writeback buffer, which the response pick drives. The run
+just before the round gave -171.6 ps worst and -68,776.7 ps in total. A single
 run's figure is not exact: the starting point measured -398.2 ps, where an
 earlier run of a nearly identical requester had measured -230.9 ps.
 

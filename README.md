@@ -130,11 +130,11 @@ The last `make synth` run gave a total negative slack of -93,710 ps over
   paths now are the local Private miss in `aeg_hom` (the filter result
   through the requester and the local loopback, the home's source pick and
   its line search into the request register), which can take no register
-  without breaking the 6-cycle latency, and the request heads of `aeg_rqt`
-  (a head's valid through the 96-tracker request pick into the head
-  register). Figures move between runs of unchanged logic: `aeg_biv` gave
-  +38.3 ps in one run and -102.1 ps in the next, and the total negative
-  slack -35,702 ps and -93,710 ps.
+  without breaking the 6-cycle latency, and the fill pick of `aeg_rqt`
+  (the 96-tracker fill pick and its index into the fill output register).
+  Figures move between runs of unchanged logic: `aeg_biv` gave +38.3 ps in
+  one run and -102.1 ps in the next, and the total negative slack -35,702 ps
+  and -93,710 ps.
 - The snoop-ratio target is missed: filtered mode sends 15.97% of the
   broadcast snoops. The 256 KB rings are still being read for the first time
   after the 20,000-request warmup, and every read of a new region before the
