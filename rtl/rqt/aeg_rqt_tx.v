@@ -203,8 +203,7 @@ module aeg_rqt_tx #(
 
   aeg_rr_pick #(
       .N(N),
-      .W(ID_W),
-      .ADVANCE_LATE(1)
+      .W(ID_W)
   ) u_send_rr (
       .clk(clk),
       .rst_n(rst_n),
