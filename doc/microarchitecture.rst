@@ -120,18 +120,15 @@ no added cycle.
      - request pick registered before its head, response data and the read
        port offer off the picks, line check beside the id decode, fill
        buffer written a cycle late
-     - -182.7
-     - -8,589.2
-     - 181,461
+     - -189.4
+     - -15,126.3
+     - 181,846
 
 The requester still misses the clock. After the fourth round its worst path
-runs from the fill candidates through the 96-tracker fill pick and its index
-encode into the fill output register, and the next endpoints are the read
-address of the writeback buffer, which the response pick drives. The run
-just before the round gave -171.6 ps worst and -68,776.7 ps in total. The
-fourth round was measured with the request pick moving its priority one cycle
-after the grant, which stalled reads in ``top/wb_meets_binv`` and was removed,
-so its row is not measured for the design as it stands. A single
+runs from the search answer count through the response pick into the read
+address of the writeback buffer, and the fill pick with its index encode into
+the fill output register follows closely. The run just before the round gave
+-171.6 ps worst and -68,776.7 ps in total. A single
 run's figure is not exact: the starting point measured -398.2 ps, where an
 earlier run of a nearly identical requester had measured -230.9 ps.
 
