@@ -130,8 +130,9 @@ The last `make synth` run gave a total negative slack of -93,710 ps over
   paths now are the local Private miss in `aeg_hom` (the filter result
   through the requester and the local loopback, the home's source pick and
   its line search into the request register), which can take no register
-  without breaking the 6-cycle latency, and the fill pick of `aeg_rqt`
-  (the 96-tracker fill pick and its index into the fill output register).
+  without breaking the 6-cycle latency, and the response and fill picks of
+  `aeg_rqt` (a 96-tracker pick into the writeback buffer's read address or
+  the fill output register).
   Figures move between runs of unchanged logic: `aeg_biv` gave +38.3 ps in
   one run and -102.1 ps in the next, and the total negative slack -35,702 ps
   and -93,710 ps.
