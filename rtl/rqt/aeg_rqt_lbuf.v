@@ -52,7 +52,27 @@ module aeg_rqt_lbuf #(
   localparam QCNT_W = 3;
   localparam [1:0] BOTH_HALVES = 2'b11;
 
-  // fill buffer
+  // fill buffer. a completion is written one cycle late to keep the tracker search off
+  // the macro's write enable. its fill reads the row two cycles after arrival at the
+  // earliest, so the late write is never missed.
+  reg cd_write_q;
+  reg [ROW_W-1:0] cd_row_q;
+  reg [DATA_W-1:0] cd_data_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cd_write_q <= 1'b0;
+      cd_row_q   <= {ROW_W{1'b0}};
+    end else begin
+      cd_write_q <= cd_write;
+      cd_row_q   <= cd_row;
+    end
+  end
+
+  always @(posedge clk) begin
+    cd_data_q <= cd_data;
+  end
+
   aeg_rf_1r1w_512 #(
       .ROWS  (ROWS),
       .ADDR_W(ROW_W)
@@ -61,10 +81,10 @@ module aeg_rqt_lbuf #(
       .read (fill_read),
       .raddr(fill_row),
       .rdata(fill_rdata),
-      .write(cd_write),
-      .waddr(cd_row),
+      .write(cd_write_q),
+      .waddr(cd_row_q),
       .whalf(BOTH_HALVES),
-      .wdata(cd_data)
+      .wdata(cd_data_q)
   );
 
   // writeback write port, back-invalidation data first
@@ -121,8 +141,10 @@ module aeg_rqt_lbuf #(
   wire [ROWS-1:0] ok_rows = {{(ROWS - N) {1'b0}}, data_ok};
   wire wbq_wants = head_valid && head_hit && ok_rows[head_row];
   wire wbq_grant = wbq_wants && (!rsp_wants || prio_wbq_q);
-  // offered to responses from registered state, so it stays off the tracker picks
-  assign rsp_port_ok = !(prio_wbq_q && head_valid && head_hit);
+  // offered to responses from the priority and the count only, so the queue's head entry
+  // stays off the tracker picks. a miss at the head holds responses back for the one
+  // cycle in which it pops.
+  assign rsp_port_ok = !(prio_wbq_q && head_valid);
 
   wire head_pop = head_valid && (!head_hit || wbq_grant);
   wire wb_read = wbq_grant || rsp_read;

@@ -137,11 +137,12 @@ The last `make synth` run gave a total negative slack of -93,710 ps over
   paths now are the local Private miss in `aeg_hom` (the filter result
   through the requester and the local loopback, the home's source pick and
   its line search into the request register), which can take no register
-  without breaking the 6-cycle latency, and the request heads of `aeg_rqt`
-  (a head's valid through the 96-tracker request pick into the head
-  register). Figures move between runs of unchanged logic: `aeg_biv` gave
-  +38.3 ps in one run and -102.1 ps in the next, and the total negative
-  slack -35,702 ps and -93,710 ps.
+  without breaking the 6-cycle latency, and the response and fill picks of
+  `aeg_rqt` (a 96-tracker pick into the writeback buffer's read address or
+  the fill output register).
+  Figures move between runs of unchanged logic: `aeg_biv` gave +38.3 ps in
+  one run and -102.1 ps in the next, and the total negative slack -35,702 ps
+  and -93,710 ps.
 - The snoop-ratio target is missed: filtered mode sends 15.97% of the
   broadcast snoops on seed 1, 16.24% on seed 2 and 16.11% on seed 3. The
   256 KB rings are still being read for the first time after the
