@@ -21,11 +21,15 @@ all: ci
 
 ci: lint test elab mutants planted
 
-# lint of the shipped design and of its bound checkers, and the register header against the map
+# lint of the shipped design and of its bound checkers, elaboration of every bench, and the
+# register header against the map
 lint:
 	verilator --lint-only -Wall $(INC) $(RTL) --top-module aeg_top
 	slang -Werror $(INC) $(RTL) --top aeg_top -q
 	slang -Werror $(INC) $(RTL) -f rtl/sva.f --top aeg_top -q
+	awk '$$1 !~ /^#/ && NF { top = $$2; files = ""; for (i = 4; i <= NF; i++) files = files " -f " $$i; \
+	  print top, files }' dv/benches.txt | while read -r top files; do \
+	  slang $(INC) $$files --top $$top -q || exit 1; done
 	python3 sw/check_regs.py doc/interface.rst sw/aeg_regs.h
 
 # self-checking unit and top-level tests, fixed seeds

@@ -758,6 +758,10 @@ module tb_top;
     drain("end");
   endtask
 
+  int latency = -1;
+  longint reset_cycle = 0;
+  longint ready_cycle = -1;
+
   task automatic test_latency();
     region_t region;
     line_t addr;
@@ -837,9 +841,6 @@ module tb_top;
     end
     drain("end");
   endtask
-
-  longint reset_cycle = 0;
-  longint ready_cycle = -1;
 
   always @(posedge sock_clk[0]) begin
     if (!rst_n) begin
@@ -1530,7 +1531,6 @@ module tb_top;
   `include "tb_tests_soak.svh"
 
   // end of test
-  int latency = -1;
   bit finished = 0;
 
   function automatic void finish_test(string reason);
