@@ -5,7 +5,9 @@ The plan of the bridge was reviewed before design work by reviewers who had no
 part in it. They worked concrete cases through the plan and reported only the
 faults they could show. A second reading of the plan against the requirements
 found five more cases (SR-1 to SR-5). Faults found later in the design itself
-are listed as IF-1 onward. Every fix below is part of the
+are listed as IF-1 onward. The learning wait, the reservation release wake, the
+late line search of the home and the requester's line check were reviewed
+the same way after they were added (CR-1 to CR-3). Every fix below is part of the
 specification. The last column names the test or model run that covers the
 case, or says plainly that none does yet.
 
@@ -238,3 +240,32 @@ Tests are named as bench/test (``make test`` runs them, list in
      - Receive errors wait one cycle, so link errors are captured in flit
        order, and in port order for one cycle.
      - top/link_errors_ports
+   * - CR-1
+     - A read and a writeback of one line are taken by the home in the same
+       cycle. The line search runs a cycle later and leaves out the entries
+       taken in the arrival cycle, so each would miss the other, both would
+       own the line, and the WbGo could overtake the read's snoop so that
+       the read returns stale memory.
+     - data corruption
+     - None needed in the design, which already compares the two lines in
+       the search cycle and queues the writeback behind the read. The
+       microarchitecture notes now state it.
+     - Checker assertion ``a_wb_same_line`` on every home in every test.
+       How often the case occurs in the tests was not measured.
+   * - CR-2
+     - The result-bus table gave Retry only for a missing victim or a
+       reserved set, so a check written from it fails on a read that waits
+       for the learning read of an Unknown entry.
+     - specification error
+     - The table names the learning wait as a cause of Retry.
+     - rfa/learn_wait, top/learn_burst_4s
+   * - CR-3
+     - The local loopback holds no queue. While every read tracker of the
+       local home is busy, a local request offered on ``rqt_req`` is not
+       taken and stays in the requester's hold register, so requests to the
+       other homes wait behind it for about a remote round trip.
+     - throughput loss under a saturated local home
+     - None yet. A local request queue in the home, whose room the link
+       reports as for a remote socket, would remove it. Listed in the known
+       issues.
+     - No test

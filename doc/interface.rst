@@ -1155,7 +1155,8 @@ t+2 and P3 in t+3, and its result is on the result bus in cycle t+4. An op
 whose set equals that of the op accepted in the cycle before is not accepted
 (its channel's ready stays low) in that cycle. Searches that read the state of
 other units happen in P2, from registered state: the pinned-way search
-(``rqt_pin_mask_p2``), the line and region busy searches and the slot search
+(``rqt_pin_mask_p2``) with the learn mask beside it
+(``rqt_learn_mask_p2``), the line and region busy searches and the slot search
 (``biv_slot_*_p2``). The free-slot check for a victim uses ``biv_free_mask`` in
 P3. The set reservation of a read is matched in P2, and reservations are taken
 and released in P3. Because two ops of one set are at least two cycles apart,
@@ -1185,8 +1186,10 @@ cycle between.
      - Hit, and the way hit or allocated (reads). A read that gets Retry or
        park reports no hit.
    * - ``rfa_res_retry``
-     - No victim available, or the set is reserved for another waiter
-       (Filter entries, Set reservations). The read must wait.
+     - No victim available, the set is reserved for another waiter
+       (Filter entries, Set reservations), or a filtered read hit an Unknown
+       entry whose learning read is outstanding (Protocol, Reads). The read
+       must wait.
    * - ``rfa_res_park_slot``
      - The read's region is held by a back-invalidation slot. The read must
        wait for a slot to free.

@@ -50,8 +50,11 @@ request that waits for a head reaches ``rqt_req`` two cycles after its pick at
 the earliest. A lookup result whose
 home has room goes to ``rqt_req`` in its own cycle when no head is ready,
 which keeps the local miss at 6 cycles. A request that is offered and not
-taken, which the room rule allows only after a port is reinitialized, is kept
-in a hold register and offered again before anything else. Because the home's ready arrives late in
+taken is kept in a hold register and offered again before anything else.
+The room rule allows that for a remote home only after a port is
+reinitialized, but the local loopback holds no queue, so a local request
+waits there while every read tracker of the local home is busy, and the
+requests to other homes wait behind it. Because the home's ready arrives late in
 the cycle, trackers learn that their request was taken one cycle later.
 
 The requester keeps two line buffers of 128 by 512 bits instead of one,
@@ -252,7 +255,13 @@ held when the request arrived. A new read or writeback waits that cycle
 before it can own its line. A read to a free line is still offered to the
 memory port in its arrival cycle. When the search then finds the line held,
 the request register drops the read before ``mem_req_valid`` is raised, and
-the tracker waits for its predecessor as any other read does.
+the tracker waits for its predecessor as any other read does. A read and a
+writeback of one line taken in the same cycle miss each other in that
+search, so their lines are compared in the search cycle as well, and the
+writeback then waits behind the read, which keeps the order that the two
+had at arrival. An entry released at the end of the arrival cycle is no
+longer valid in the search, and one released in the search cycle is not
+waited for.
 The line buffer's write pick moves its priority one cycle after a grant,
 because the grant depends on the late ``lnk_hom_rsp_ready`` and would
 otherwise steer a 64-bit mask. The pick is also registered and checked against
