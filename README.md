@@ -47,7 +47,9 @@ the sockets named in the region's sharer vector.
   per-bank write buffers with forwarding and a same-set wait.
 - Region states Invalid, Unknown, Shared and Private, 64 line-presence bits
   and a 3-bit remote-sharer vector per entry. Private is relearned from the
-  region-present bits of snoop responses.
+  region-present bits of snoop responses, and in filtered mode a read of an
+  Unknown region waits for the merge of the read that is learning it, so a
+  stream of reads through a new private region snoops once.
 - Replacement among the active, unpinned ways that favours entries with few
   lines present, and four set reservations that let a parked read or a sweep
   through a set whose ways new hits keep pinned.
@@ -80,8 +82,8 @@ and the planted faults in `doc/mutants.rst`.
 make lint test elab mutants planted
 ```
 
-This is the command that CI runs. `make lint` runs Verilator `-Wall`, slang
-and the register-header check, `make test` runs every test of
+This is the command that CI runs. `make lint` runs Verilator `-Wall` and
+slang on the design, slang on every bench and the register-header check, `make test` runs every test of
 `dv/tests/tests.txt` on its fixed seed, `make elab` runs the synthesis lint,
 `make mutants` runs the planted one-line faults of `dv/mutants/mutants.tsv`
 that the tests catch, and `make planted` the deliberate test bugs. The
