@@ -571,6 +571,150 @@
     require(base > 0, "fills with every home open");
   endtask
 
+  // a local read refused by a busy local home
+
+  // read trackers of home 0 in use, counted from its serialization point and its CompData, so a
+  // tracker is missed only between its arrival and its serialization
+  int home_reads_open = 0;
+  bit local_watch = 0;
+  bit trackers_watch = 0;
+  line_t watched_line;
+  longint local_offer_cycle = -1;
+  longint local_take_cycle = -1;
+  int open_at_offer = -1;
+  int open_lowest = -1;
+
+  always @(posedge sock_clk[0]) begin
+    if (!sock_rst_n[0]) begin
+      home_reads_open = 0;
+    end else begin
+      logic [79:0] msg;
+      if (g_sock[0].u_bridge.u_hom.hom_ser_valid) home_reads_open++;
+      msg = g_sock[0].u_bridge.u_hom.hom_rsp_msg;
+      if (g_sock[0].u_bridge.u_hom.hom_rsp_valid && g_sock[0].u_bridge.u_hom.lnk_hom_rsp_ready &&
+          msg[0] && msg[4:1] == OPC_COMP_DATA)
+        home_reads_open--;
+
+      if (local_watch) begin
+        msg = g_sock[0].u_bridge.u_rqt.rqt_req_msg;
+        if (g_sock[0].u_bridge.u_rqt.rqt_req_valid && msg[46:5] == watched_line) begin
+          if (local_offer_cycle < 0) begin
+            local_offer_cycle = cycle;
+            open_at_offer = home_reads_open;
+            open_lowest = home_reads_open;
+          end
+          if (g_sock[0].u_bridge.u_rqt.lnk_req_ready && local_take_cycle < 0) local_take_cycle = cycle;
+        end
+      end
+      if (trackers_watch && local_offer_cycle >= 0 && home_reads_open < open_lowest)
+        open_lowest = home_reads_open;
+    end
+  end
+
+  localparam int HOME_READ_TRACKERS = 48;
+  localparam int BLOCK_LINK_LATENCY = 20;
+  localparam int BLOCK_MEM_LATENCY = 3000;
+
+  // the test's own bound, from the acceptance of a read on llc_req to its serialization at
+  // another home
+  localparam int OTHER_HOME_BOUND = 100 + BLOCK_LINK_LATENCY;
+
+  task automatic test_local_home_block();
+    region_t regions[4];
+    line_t flood[$];
+    line_t other_line;
+    longint start;
+    longint other_req;
+    longint window_end;
+    ev_t other_ser;
+    ev_t local_ser;
+    int mem_min;
+    int mem_max;
+    setup_system(2);
+    ev_on = 1;
+    steady_links(BLOCK_LINK_LATENCY);
+
+    // regions of home 0 learned by socket 1, so its later reads there snoop nobody
+    for (int r = 0; r < 4; r++) begin
+      regions[r] = region_at(0, 660 + 2 * r);
+      read_line(1, line_at(regions[r], 0), 0, GRANT_E);
+    end
+    drain("regions learned");
+
+    // memory answers held back for 3,000 cycles, so 48 of the 56 reads of socket 1 take every
+    // read tracker of home 0 and the other 8 wait in its queue
+    mem_min = mem_lat_min;
+    mem_max = mem_lat_max;
+    mem_lat_min = BLOCK_MEM_LATENCY;
+    mem_lat_max = BLOCK_MEM_LATENCY;
+    for (int i = 0; i < 56; i++) flood.push_back(line_at(regions[i % 4], 1 + i / 4));
+    foreach (flood[i]) push_read(1, flood[i], 0);
+    start = cycle;
+    while (home_reads_open < HOME_READ_TRACKERS && cycle - start < 2000) @(posedge sock_clk[0]);
+    wait_cycles(50);
+    if (home_reads_open > HOME_READ_TRACKERS)
+      error($sformatf("home 0 has %0d reads serialized and not completed, above its %0d read trackers",
+                      home_reads_open, HOME_READ_TRACKERS));
+
+    // socket 0 reads a line of its own home, then one of home 1
+    watched_line = line_at(region_at(0, 680), 5);
+    other_line = line_at(region_at(1, 681), 9);
+    local_watch = 1;
+    trackers_watch = 1;
+    start = cycle;
+    push_read(0, watched_line, 0);
+    push_read(0, other_line, 0);
+    while (count_events(EV_LLC_REQ, 0, other_line, -1, start) == 0 && cycle - start < 1000)
+      @(posedge sock_clk[0]);
+    other_req = find_event(EV_LLC_REQ, 0, other_line, -1, start).cycle;
+    if (other_req < 0) begin
+      error($sformatf("read of line=%h never accepted on llc_req", other_line));
+      window_end = cycle;
+    end else begin
+      window_end = other_req + OTHER_HOME_BOUND;
+    end
+    while (cycle <= window_end) @(posedge sock_clk[0]);
+    trackers_watch = 0;
+
+    // every read tracker of home 0 busy from the local offer to the bound
+    if (local_offer_cycle < 0)
+      error($sformatf("read of line=%h never offered on rqt_req", watched_line));
+    else if (open_at_offer < HOME_READ_TRACKERS || open_lowest < HOME_READ_TRACKERS)
+      error($sformatf("case not reached: home 0 had %0d read trackers busy when the local read was offered, at least %0d until the bound, all %0d needed",
+                      open_at_offer, open_lowest, HOME_READ_TRACKERS));
+    else
+      system_checks++;
+
+    // read to home 1 within the bound
+    other_ser = find_event(EV_SER, 0, other_line, -1, start);
+    if (other_ser.cycle < 0 || other_ser.cycle > window_end)
+      error($sformatf("read of line=%h to home 1 not serialized within %0d cycles of llc_req at %0d while the local read waits, refused on rqt_req since %0d",
+                      other_line, OTHER_HOME_BOUND, other_req, local_offer_cycle));
+    else
+      system_checks++;
+
+    // memory answers again
+    mem_lat_min = mem_min;
+    mem_lat_max = mem_max;
+    wait_filled(0, other_line, start);
+    wait_filled(0, watched_line, start);
+    foreach (flood[i]) wait_filled_any(1, flood[i]);
+    local_watch = 0;
+    other_ser = find_event(EV_SER, 0, other_line, -1, start);
+    local_ser = find_event(EV_SER, 0, watched_line, -1, start);
+    if (other_ser.cycle >= 0 && other_ser.home != 1)
+      error($sformatf("read of line=%h serialized at home %0d", other_line, other_ser.home));
+    if (local_ser.cycle >= 0 && local_ser.home != 0)
+      error($sformatf("read of line=%h serialized at home %0d", watched_line, local_ser.home));
+    test_counts = $sformatf("trackers_at_offer=%0d trackers_lowest=%0d local_offered=%0d local_taken=%0d other_llc_req=%0d other_serialized=%0d other_wait=%0d bound=%0d ",
+                            open_at_offer, open_lowest, local_offer_cycle, local_take_cycle, other_req,
+                            other_ser.cycle, other_ser.cycle - other_req, OTHER_HOME_BOUND);
+    drain("fills");
+    flush_all();
+    check_memory(0);
+    require(system_checks > 0, "busy local home");
+  endtask
+
   // leave
 
   longint last_snp_rsp_at[SOCKS] = '{default: -1};

@@ -1637,6 +1637,7 @@ module tb_top;
       "apb_reset": test_apb_reset();
       "unexpected": test_unexpected();
       "stalled_home": test_stalled_home();
+      "local_home_block": test_local_home_block();
       "departed_llc": test_departed_llc();
       "leave_join": test_leave_join();
       "mc4_leave_read": test_mc4_leave_read();
