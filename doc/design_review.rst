@@ -268,4 +268,4 @@ Tests are named as bench/test (``make test`` runs them, list in
      - None yet. A local request queue in the home, whose room the link
        reports as for a remote socket, would remove it. Listed in the known
        issues.
-     - No test
+     - top/local_home_block, a known failure

@@ -989,6 +989,18 @@ memory, as the interface specification requires of a socket reset alone.
        2,000 cycles. Socket 0 must fill at least 70% as many reads as with
        every home open, and every waiting read must be filled once the
        credits are returned.
+   * - ``local_home_block``
+     - 2
+     - Socket 1 learns four regions of home 0 and then sends 56 reads to
+       them while memory answers take 3,000 cycles, so 48 of them take every
+       read tracker of home 0 and 8 wait in its queue. Socket 0 then reads a
+       line of home 0 and a line of home 1. The busy read trackers of home 0
+       are counted from its serialization point and its CompData, and all 48
+       must be busy when the local read is first offered on ``rqt_req`` and
+       until the bound has passed. The read to home 1 must be serialized
+       there within 100 cycles plus the link latency of 20 after its
+       acceptance on ``llc_req``, and every read must be filled once memory
+       answers again.
    * - ``departed_llc``
      - 3
      - Socket 2 holds lines of four regions, so the flush fits the four
@@ -1078,11 +1090,13 @@ memory, as the interface specification requires of a socket reset alone.
        judged as in ``downgrade_race_2s``, and at least one read must look
        up after the snoop.
 
-The rate asked of ``stalled_home`` is the test's own, because the interface
-specification gives none. The rule that ``apb_reset`` checks, no
-transfer before the synchronized reset has ended, is stricter than the Clock
-and reset section of the interface specification, which lets a read complete
-in the first cycle after ``rst_n`` rises.
+The rate asked of ``stalled_home`` and the bound of ``local_home_block`` are
+the tests' own, because the interface specification gives none. The rule that
+``apb_reset`` checks, no transfer before the synchronized reset has ended, is
+stricter than the Clock and reset section of the interface specification,
+which lets a read complete in the first cycle after ``rst_n`` rises.
+``local_home_block`` fails on the design and stays in the test list as a
+known failure (README known issues).
 
 Learning wait, line check and exact counter tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
