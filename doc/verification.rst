@@ -838,6 +838,9 @@ stops, and inclusion, single writer and the final memory are checked.
 Results
 ~~~~~~~
 
+The figures below were measured by ``make lint test elab mutants planted`` on
+the final design, seed 1, except where a make target is named.
+
 .. list-table:: Measured targets, seed 1
    :header-rows: 1
 
@@ -847,16 +850,17 @@ Results
      - Make target
    * - Lookups per clock
      - at least 0.85
-     - 0.978 (0.349 reads, 0.343 evictions and 0.286 snoops per clock)
+     - 0.972
      - ``make throughput``
    * - Filtered snoops as a share of broadcast snoops
      - at most 0.15
-     - 0.1597, missed (0.479 snoop messages per read filtered, 3.0 broadcast)
+     - 0.1021 (6,100 snoop messages for 19,906 serialized reads filtered,
+       3.0 per read broadcast)
      - ``make snoop_ratio``
    * - Longest ``llc_req`` stop at a mode change, requests in 40% of cycles
      - at most 32 cycles
-     - 144 cycles, missed (FILTER_EN 0: 0, FILTER_EN 1: 144, WAY_MASK 0x0F:
-       90, WAY_MASK 0xFF: 0, MEMBERS: 0)
+     - 59 cycles, missed (FILTER_EN 0: 0, FILTER_EN 1: 0, WAY_MASK 0x0F:
+       59, WAY_MASK 0xFF: 0, MEMBERS: 0)
      - ``make mode_stop``
    * - Longest ``llc_req`` stop at a mode change, requests in 16% of cycles
      - at most 32 cycles
@@ -864,13 +868,11 @@ Results
      - ``make mode_stop``
    * - Progress in a pinned set
      - within 20,000 cycles (bound of the test)
-     - missed, neither the read nor the sweep finishes while R1 stays pinned
+     - met
      - ``make test FILTER=top/pin_progress``
 
-The snoop share is 0.1624 on seed 2 and 0.1611 on seed 3
-(``make run BENCH=perf T=snoop_ratio S=2``, and ``S=3``), so the target is
-missed on every seed tried. On seed 1 the filtered window holds 9,520 snoop
-messages for 19,867 serialized reads.
+The snoop share is 0.1035 on seed 2 and 0.1008 on seed 3
+(``make run BENCH=perf T=snoop_ratio S=2``, and ``S=3``).
 
 .. list-table:: Filtered snoops by region class, seed 1
    :header-rows: 1
@@ -878,65 +880,40 @@ messages for 19,867 serialized reads.
    * - Class
      - Reads
      - Snoop messages
-     - Share of all filtered snoops
    * - Ring region, first read
      - 283
      - 849
-     - 8.9%
    * - Ring region, later reads
-     - 17,866
-     - 3,591
-     - 37.7%
+     - 17,858
+     - 0
    * - Flow table
-     - 954
-     - 2,788
-     - 29.3%
+     - 952
+     - 2,812
    * - Counters
-     - 764
-     - 2,292
-     - 24.1%
+     - 813
+     - 2,439
 
-First reads of ring regions snoop all three sockets, as they must. The later
-ring reads that snoop come to about four per region first read in the window
-(3,591 messages at three each over 283 regions), and are reads of a region
-made before the merge of its first read. Without them the share would be
-0.0995. The flow table and the counters are held by several sockets and are
-snooped on nearly every read, which alone gives 0.085. On seeds 2 and 3 the
-later ring reads send 37.9% and 35.8% of the filtered snoops, and without
-them the share would be 0.1009 and 0.1034.
+First reads of ring regions snoop all three sockets, as they must. Later
+reads of a ring region wait for the merge of its first read (the learning
+wait) and then find it Private, so they snoop nobody. Before the learning
+wait they sent 37.7% of the filtered snoops and the share was 0.1597. The
+flow table and the counters are held by several sockets and are snooped on
+nearly every read, which alone gives 0.088.
 
-In the snoop-ratio windows of seed 1 every bridge was offered 1.23 ops per
-clock and accepted 0.95 to 0.96 in filtered mode (0.38 reads, 0.36 to 0.37 evictions,
-0.18 snoops and 0.03 merges). In broadcast mode it was offered 1.30 to 1.35
-and accepted only 0.82 to 0.85, of which 0.48 to 0.50 were snoops and 0.15
-to 0.18 reads, so the LLC models got fewer than half of their offered reads
-through. Ops wait in both modes. The pipeline took 0.95 to 0.96 ops per clock
-in the filtered window, 0.96 to 0.99 with a sweep running (the epochs after
-the way-mask reduction and the member-mask change of ``mode_stop``) and 0.82
-to 0.85 in the broadcast window, so with broadcast traffic it takes fewer ops
-than the one per clock that the bound above assumes. Seeds 2 and 3 give the
-same figures in filtered mode and 0.65 to 0.74 accepted in broadcast mode.
+In the snoop-ratio windows every bridge was offered 1.32 to 1.35 ops per
+clock and accepted 0.93 to 0.94 in filtered mode, and was offered 1.02 to
+1.15 and accepted 0.69 to 0.76 in broadcast mode. Ops wait in both modes, so
+the pipeline takes fewer ops than the one per clock that the bound above
+assumes, most of all with broadcast traffic. The re-entries of reads that
+wait for a learning read are part of the filtered figure.
 
-The long stops of ``mode_stop`` fall in the windows of the two changes that
-followed the filter disable. The broadcast epoch ran during the first window
-and drained during the second, and during each stop 82 or 83 reads were
-accepted and not yet filled at the LLC model, so the read trackers were all
-in use. In the broadcast epoch the bridges were offered 1.08 to 1.58 ops per
-clock and accepted 0.72 to 0.89, of which 0.42 to 0.45 were snoops. The
-windows that followed a drained epoch took 2 cycles and stopped nothing. The
-longest stop outside the windows took 60 cycles on socket 1. It ended 117
-cycles after socket 1 enabled its filter again, while socket 0 was still in
-the broadcast epoch. The LLC models were not yet full at the mode changes,
-so the epochs held no evictions.
+In ``mode_stop`` the long stop falls in the window of the way-mask reduction
+that follows the filter enable, while the broadcast epoch drains, and the
+bridges were offered 1.67 to 1.82 ops per clock in that epoch. The longest
+stop outside the windows took 15 cycles. ``mode_stop_carried`` stopped
+``llc_req`` in no cycle, inside the windows or outside them. A missed target
+stays in the test list as a known failure with its figure.
 
-``mode_stop_carried`` stopped ``llc_req`` in no cycle, inside the windows or
-outside them. In its broadcast epoch the bridges were offered 0.45 to 0.72
-ops per clock and accepted 0.38 to 0.51. The snoop-ratio run read 0.70 of the
-rings by the end of its window. A missed target stays in the test list as a
-known failure with its figure.
-
-Seed 2 gives 0.977 lookups per clock (``make run BENCH=perf T=throughput
-S=2``). The bench also runs under Verilator (Verilator build and run, above).
 Reset, stray message, stall and membership tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -105,99 +105,67 @@ team's tools, and which step each one runs, are listed in
 | Target | Specification | Measured | Make target |
 |---|---|---|---|
 | Local Private miss, `llc_req` handshake to `mem_req` valid | at most 6 cycles | 6 cycles | `make latency` |
-| Lookups per clock, 70% requests and 30% snoops, four sockets | at least 0.85 | 0.973 (seed 1) | `make throughput` |
-| Filtered snoops as a share of broadcast snoops, packet workload | at most 15% | 9.79% (seed 1) | `make snoop_ratio` |
-| Longest acceptance stop at a mode change | at most 32 cycles | missed, 144 cycles (seed 1) | `make mode_stop` |
-| Lookups per clock, 70% requests and 30% snoops, four sockets | at least 0.85 | 0.978 (seed 1) | `make throughput` |
-| Filtered snoops as a share of broadcast snoops, packet workload | at most 15% | missed, 15.97% (seed 1), 16.24% (seed 2), 16.11% (seed 3) | `make snoop_ratio`, `make run BENCH=perf T=snoop_ratio S=2` and `S=3` |
-| Longest acceptance stop at a mode change, requests in 40% of cycles | at most 32 cycles | missed, 144 cycles (seed 1) | `make mode_stop` |
+| Lookups per clock, 70% requests and 30% snoops, four sockets | at least 0.85 | 0.972 (seed 1) | `make throughput` |
+| Filtered snoops as a share of broadcast snoops, packet workload | at most 15% | 10.21% (seed 1) | `make snoop_ratio` |
+| Longest acceptance stop at a mode change, requests in 40% of cycles | at most 32 cycles | missed, 59 cycles (seed 1) | `make mode_stop` |
 | Longest acceptance stop at a mode change, requests in 16% of cycles | at most 32 cycles | 0 cycles (seed 1) | `make mode_stop` |
-| Longest acceptance stop at a mode change | at most 32 cycles | missed, 188 cycles (seed 1) | `make mode_stop` |
-| Clock, ASAP7 slow corner | 600 MHz (1,667 ps) | missed, worst setup slack -191.9 ps after synthesis | `make synth` |
+| Clock, ASAP7 slow corner | 600 MHz (1,667 ps) | missed, worst setup slack -240.5 ps after synthesis | `make synth` |
 
-The last `make synth` run gave a total negative slack of -93,710 ps over
-451,679 cells, and the synthesis tool's layout estimate met the clock with
-1 ps to spare. Slacks are taken with ideal clocks and fan-out wire loads.
+The snoop share is 10.35% on seed 2 and 10.08% on seed 3
+(`make run BENCH=perf T=snoop_ratio S=2`, and `S=3`). The request rate of
+the packet workload is the test's own choice, because the specification gives
+none, and `doc/verification.rst` derives the 16% rate from the filter's one
+op per clock.
+
+The last `make synth` run gave a total negative slack of -33,717 ps over
+461,127 cells, and the synthesis tool's layout estimate met the clock with
+13 ps to spare. Slacks are taken with ideal clocks and fan-out wire loads.
 
 | Unit | Worst setup slack (ps) | Total negative slack (ps) | Cells |
 |---|---|---|---|
-| `aeg_rqt` | -171.6 | -68,776.7 | 175,382 |
-| `aeg_rfa` | 116.3 | 0 | 69,788 |
-| `aeg_rse` | 280.1 | 0 | 2,139 |
-| `aeg_hom` | -191.9 | -24,794.4 | 66,844 |
-| `aeg_snp` | 160.4 | 0 | 24,275 |
-| `aeg_biv` | -102.1 | -139.0 | 15,774 |
-| `aeg_lnk` | 48.7 | 0 | 95,084 |
-| `aeg_cfg` | 183.0 | 0 | 2,132 |
-| top-level glue | | | 261 |
+| `aeg_rqt` | -240.5 | -33,549.1 | 184,676 |
+| `aeg_rfa` | 111.4 | 0 | 70,129 |
+| `aeg_rse` | 150.2 | 0 | 2,167 |
+| `aeg_hom` | -53.8 | -168.2 | 64,141 |
+| `aeg_snp` | 57.7 | 0 | 24,319 |
+| `aeg_biv` | 18.5 | 0 | 15,488 |
+| `aeg_lnk` | 20.1 | 0 | 97,784 |
+| `aeg_cfg` | 142.9 | 0 | 2,128 |
+| top-level glue | | | 295 |
 
 ## Known issues
 
-- Timing: `make synth` misses 600 MHz at the slow corner after the rounds of
-  fixes on the four paths that failed first, which now meet the clock or
-  improved (worst slack -230.9 ps before them, total -93,225 ps). The worst
-  paths now are the local Private miss in `aeg_hom` (the filter result
-  through the requester and the local loopback, the home's source pick and
-  its line search into the request register), which can take no register
-  without breaking the 6-cycle latency, and the response and fill picks of
-  `aeg_rqt` (a 96-tracker pick into the writeback buffer's read address or
-  the fill output register).
-  Figures move between runs of unchanged logic: `aeg_biv` gave +38.3 ps in
-  one run and -102.1 ps in the next, and the total negative slack -35,702 ps
-  and -93,710 ps.
-- The snoop-ratio target is missed: filtered mode sends 15.97% of the
-  broadcast snoops on seed 1, 16.24% on seed 2 and 16.11% on seed 3. The
-  256 KB rings are still being read for the first time after the
-  20,000-request warmup, and every read of a new region before the merge of
-  its first read snoops all three other sockets. On seed 1 such later ring
-  reads send 37.7% of the filtered snoops (37.9% and 35.8% on seeds 2 and
-  3), and without them the share would be 9.95%. First ring reads send 8.9%, and the shared flow table and
-  counters 53.4%.
-- The mode-change target is missed: a filter enable stops `llc_req` for up to
-  144 cycles and the way-mask reduction that follows it for 90, while every
-  read tracker is busy with the load of the broadcast epoch. The stop is the
-  tracker pool being full, which the measurement counts as well. In that
-  epoch the filter pipelines took 0.72 to 0.89 ops per clock while ops
-  waited for them. The request
-  84 cycles and the way-mask reduction that follows it for 188, while the
-  read trackers are busy with the load of the broadcast epoch. The stop is the
-  tracker pool being full, which the measurement counts as well. The request
-  rate of the workload (40% of cycles) is a choice of the test, because the
-  specification gives none. At 16% of cycles, the highest rate whose
-  broadcast-epoch filter demand fits one op per clock, no mode change stops
-  `llc_req` (`perf/mode_stop_carried`).
+- Timing: `make synth` misses 600 MHz at the slow corner. The worst paths
+  are in `aeg_rqt`: the fill pick (the ready fills through the 96-tracker
+  pick into the fill register), the writeback-buffer read address (the
+  search-answer count through the response pick, driving eight macros), and
+  the allocation of a new tracker from `llc_req_valid`. In `aeg_hom` the
+  local Private miss no longer fails. Its line search now runs a cycle after
+  arrival, and the worst path there runs from that search into the request
+  register, which also makes `mem_req_valid` depend on the search rather than
+  come straight from a register. Figures move by up to about 150 ps between
+  runs of unchanged logic.
+- The mode-change target is missed at a request rate of 40% of cycles. The
+  way-mask reduction after a filter enable stopped `llc_req` for 59 cycles
+  (144 before the learning wait). At that rate every bridge is offered more
+  filter ops than the one per clock it can take (1.3 to 1.8 in the epochs of
+  the changes), so the read trackers fill and acceptance stops whether or not
+  a mode changes (15 cycles at most outside the mode-change windows). At 16%
+  no mode change stops `llc_req` (`perf/mode_stop_carried`).
+- The filter pipeline takes fewer ops than one per clock while ops wait for
+  it, 0.69 to 0.76 per clock with broadcast traffic and 0.93 to 0.94 in
+  filtered mode in the snoop-ratio run. The cause has not been measured.
 - Set reservations bound the wait of the read or sweep that holds a set's
   reservation, not of the other reads of that set, which re-enter at each
   release and compete again. In `rfa/random_starve`, where new regions keep
-  arriving in a set with one active way, a read waited up to 7,346 cycles
-  (`make run BENCH=rfa T=random_starve` with seeds 1 to 5).
-  reservation, not of the other reads of that set, which re-enter on the
-  256-cycle limit. In `rfa/random_starve`, where new regions keep arriving in
-  a set with one active way, a read waited up to 9,417 cycles (seeds 1 to 5)
-  and up to 16,547 cycles over seeds 11 to 25 (seed 13,
-  `make run BENCH=rfa T=random_starve S=13`).
-  When all four reservations are in use a waiting read takes none, and a
-  holder whose victim has lines has no bound while no slot is free.
+  arriving in a set with one active way, a read waited up to 7,346 cycles on
+  seeds 1 to 5 and up to 14,126 on seeds 11 to 25 (seed 16,
+  `make run BENCH=rfa T=random_starve S=16`). When all four reservations are
+  in use a waiting read takes none, and a holder whose victim has lines has
+  no bound while no slot is free.
 - `REQ_EN` resets to 1, so a socket that is reset alone accepts reads before
   the other sockets have added it back. The join procedure of the
   specification assumes software holds them off.
-- The requester matches an unexpected CompData or WbGo by tracker number
-  only, so a stray message for a busy tracker with another address is taken
-  as its own. `top/unexpected_line` fails on it and is a known failure.
-- The learning wait of the specification (a read that hits an Unknown entry
-  waits while the read that found it Unknown or allocated it is outstanding)
-  is not in the RTL. Every read of a burst through a new region snoops every
-  other socket, so `top/learn_burst_2s`, `top/learn_burst_4s`,
-  `top/learn_rd_own` and `top/mc10_learn_wake` are known failures.
-  as its own. The test of unexpected messages sends them to idle trackers
-  only.
-- `top/wb_meets_binv` fails its read-back. The second socket reads 120 lines
-  of 20 regions that share one filter set, and the test then looks for each
-  line in that socket's LLC. With the learning wait the reads of a region are
-  served after its first read retires, so later regions can take its way and
-  back-invalidate lines before they are checked. Every read is filled
-  (1,008 requests and 1,008 fills), and a copy of the test that also accepts
-  a line filled earlier passes.
 - The event counters for lookups, hits, allocations and victims are checked
   exactly only in the directed sequence of `top/counters_exact`, and against
   bounds and sums under random traffic in `top/counters`.
@@ -217,15 +185,14 @@ The last `make synth` run gave a total negative slack of -93,710 ps over
   trackers, snoops and victims with two-line regions at once, drain is
   checked in `msg_epoch` and in every pipeline run but `pipe_snoop`, and
   rejoin only in the lone-reset run.
-- Six of the thirty planted faults survive the tests, and no equivalence
-  proof has been run for the three judged equivalent (`doc/mutants.rst`).
-- `make model` passes (seven configurations searched in full, eight of the
-  nine counterexample switches found), but the models leave parts out
-  (`doc/protocol_model.rst`). The pipeline model has no probe merges, so
-  MC-7 (the replay mark taken ahead of the snoop's own lookup) is not
-  reachable there. The liveness properties (drain and rejoin) are checked
-  only in the lone-reset run, and deadlock by the stuttering check.
 - Three of the thirty planted faults cannot change the bridge's behaviour
   and are proved equivalent by `make mutant_proofs`, which runs outside CI
   because it takes about 15 minutes (`doc/mutants.rst`). The other 27 are
-  caught by `make mutants`.
+  caught by `make mutants`. The catch of row 19 by `top/pinned_set_snoop`
+  depends on the stale way of every tracker being way 0 after reset, and
+  `top/search_backpressure` (row 20) forces a ready inside the design and
+  allows one idle cycle taken from the design rather than the specification.
+- The random tests do not reach some races that only directed tests cover
+  (a snoop held at the LLC port, two ops of one set in consecutive cycles, a
+  slot release waking a parked read), and outside `rfa/random_ways` and
+  `rfa/random_starve` they rarely take a set reservation.
