@@ -298,8 +298,13 @@
       flit_first = (t % 2 == 0);
       apb_write(0, ADDR_ERR_STATUS, 32'hf);
       @(negedge sock_clk[0]);
-      sys_inject(0, 0, flit_first ? type3 : credit);
-      sys_inject(0, 1, flit_first ? credit : type3);
+      if (flit_first) begin
+        sys_inject(0, 0, type3);
+        sys_inject(0, 1, credit);
+      end else begin
+        sys_inject(0, 0, credit);
+        sys_inject(0, 1, type3);
+      end
       wait_cycles(40);
       expect_errors(0, 4'b0011, $sformatf("trial %0d: errors on two ports in one cycle", t));
       expect_err_info(0, 0, flit_first ? ERR_FLIT : ERR_CREDIT, $sformatf("trial %0d: lower port first", t));
