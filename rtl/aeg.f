@@ -34,6 +34,7 @@ rtl/biv/aeg_biv.v
 rtl/biv/aeg_biv_swp.v
 rtl/lnk/aeg_lnk.v
 rtl/lnk/aeg_lnk_fifo.v
+rtl/lnk/aeg_lnk_local_queue.v
 rtl/lnk/aeg_lnk_merge.v
 rtl/lnk/aeg_lnk_rx.v
 rtl/lnk/aeg_lnk_rxq.v

@@ -78,6 +78,10 @@ localparam AEG_CRD_WB = 8;
 localparam AEG_CRD_SNP = 16;
 localparam AEG_CRD_W = 5;
 
+// local request queue, one per class
+localparam AEG_LOCAL_REQ_DEPTH = 4;
+localparam AEG_LOCAL_REQ_W = 2;
+
 // timers
 localparam AEG_INIT_CYCLES = 256;
 localparam AEG_PARK_TIMEOUT = 256;

@@ -278,6 +278,38 @@ module aeg_lnk (
     end
   endgenerate
 
+  // local request queues, bypassed while empty
+  wire local_rd_room;
+  wire local_rd_valid;
+  wire [AEG_MSG_W-1:0] local_rd_msg;
+  wire local_wb_room;
+  wire local_wb_valid;
+  wire [AEG_MSG_W-1:0] local_wb_msg;
+
+  aeg_lnk_local_queue u_local_rd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_done(rfa_init_done),
+      .offer_valid(rqt_req_valid && req_local && !req_is_wb),
+      .offer_msg(rqt_req_msg),
+      .room_q(local_rd_room),
+      .home_valid(local_rd_valid),
+      .home_ready(hom_rd_ready[socket_id]),
+      .home_msg(local_rd_msg)
+  );
+
+  aeg_lnk_local_queue u_local_wb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_done(rfa_init_done),
+      .offer_valid(rqt_req_valid && req_local && req_is_wb),
+      .offer_msg(rqt_req_msg),
+      .room_q(local_wb_room),
+      .home_valid(local_wb_valid),
+      .home_ready(hom_wb_ready[socket_id]),
+      .home_msg(local_wb_msg)
+  );
+
   // request and snoop loopback, remote queue heads by source socket
   // socket s is on port s when it is below this socket and on port s-1 above it, so each
   // head is a two-way choice between fixed ports
@@ -295,13 +327,13 @@ module aeg_lnk (
       wire [AEG_MSG_W-1:0] snp_low = rx_snp_msg[LOW_PORT*AEG_MSG_W+:AEG_MSG_W];
       wire [AEG_MSG_W-1:0] snp_high = rx_snp_msg[HIGH_PORT*AEG_MSG_W+:AEG_MSG_W];
 
-      assign lnk_hom_rd_valid[s] = self ? (rqt_req_valid && req_local && !req_is_wb) :
+      assign lnk_hom_rd_valid[s] = self ? local_rd_valid :
           above ? rx_rd_valid[HIGH_PORT] : rx_rd_valid[LOW_PORT];
-      assign lnk_hom_rd_msg[s*AEG_MSG_W+:AEG_MSG_W] = self ? rqt_req_msg :
+      assign lnk_hom_rd_msg[s*AEG_MSG_W+:AEG_MSG_W] = self ? local_rd_msg :
           above ? rd_high : rd_low;
-      assign lnk_hom_wb_valid[s] = self ? (rqt_req_valid && req_local && req_is_wb) :
+      assign lnk_hom_wb_valid[s] = self ? local_wb_valid :
           above ? rx_wb_valid[HIGH_PORT] : rx_wb_valid[LOW_PORT];
-      assign lnk_hom_wb_msg[s*AEG_MSG_W+:AEG_MSG_W] = self ? rqt_req_msg :
+      assign lnk_hom_wb_msg[s*AEG_MSG_W+:AEG_MSG_W] = self ? local_wb_msg :
           above ? wb_high : wb_low;
       assign lnk_snp_valid[s] = self ? (hom_snp_valid && snp_local) :
           above ? rx_snp_valid[HIGH_PORT] : rx_snp_valid[LOW_PORT];
@@ -321,8 +353,7 @@ module aeg_lnk (
     end
   endgenerate
 
-  assign lnk_req_ready = req_local ?
-      (req_is_wb ? hom_wb_ready[socket_id] : hom_rd_ready[socket_id]) :
+  assign lnk_req_ready = req_local ? (req_is_wb ? local_wb_room : local_rd_room) :
       |(req_port_hot & (req_is_wb ? tx_wb_ready : tx_rd_ready));
   assign lnk_snp_ready = snp_local ? snp_in_ready[socket_id] : |(snp_port_hot & tx_snp_ready);
 
@@ -481,19 +512,8 @@ module aeg_lnk (
   end
 
   // request room per home
-  // a remote home has room while its staging queue is not full, which only an accepted request
-  // fills. the loopback holds no queue, so the local bits are high once the filter walk is done
-  // and a local request waits on lnk_req_ready for a home tracker.
-  reg local_room_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      local_room_q <= 1'b0;
-    end else begin
-      local_room_q <= rfa_init_done;
-    end
-  end
-
+  // a remote home has room while its staging queue is not full, and the local home while its
+  // local queue of that class is not full. only an accepted request fills either.
   generate
     for (s = 0; s < AEG_SOCKS; s = s + 1) begin : g_room
       localparam LOW_PORT = (s == 0) ? 0 : s - 1;
@@ -501,9 +521,9 @@ module aeg_lnk (
       wire self = socket_id == s;
       wire above = socket_id > s;
 
-      assign lnk_req_room[s] = self ? local_room_q :
+      assign lnk_req_room[s] = self ? local_rd_room :
           above ? tx_rd_ready[HIGH_PORT] : tx_rd_ready[LOW_PORT];
-      assign lnk_req_room[AEG_SOCKS+s] = self ? local_room_q :
+      assign lnk_req_room[AEG_SOCKS+s] = self ? local_wb_room :
           above ? tx_wb_ready[HIGH_PORT] : tx_wb_ready[LOW_PORT];
     end
   endgenerate

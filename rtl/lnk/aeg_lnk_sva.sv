@@ -135,9 +135,8 @@ module aeg_lnk_sva (
 
   genvar s;
 
-  // request room: a remote room bit promises acceptance, and every room bit holds until its
-  // request is taken. a reinitialized port never lowers room here, because staging queues are
-  // not flushed.
+  // request room: every room bit promises acceptance and holds until its request is taken. a
+  // reinitialized port never lowers room here, because staging queues are not flushed.
   wire req_is_wb = rqt_req_msg[4:1] == WB_REQ;
   wire req_take = rqt_req_valid && lnk_req_ready;
 
@@ -145,12 +144,12 @@ module aeg_lnk_sva (
     for (s = 0; s < SOCKETS; s = s + 1) begin : g_room
       a_rd_room_accept :
       assert property (@(posedge clk) disable iff (off)
-          lnk_req_room[s] && rqt_req_valid && (rqt_req_dst == s) && !req_is_wb &&
-          (socket_id != s) |-> lnk_req_ready);
+          lnk_req_room[s] && rqt_req_valid && (rqt_req_dst == s) && !req_is_wb |->
+          lnk_req_ready);
       a_wb_room_accept :
       assert property (@(posedge clk) disable iff (off)
-          lnk_req_room[SOCKETS+s] && rqt_req_valid && (rqt_req_dst == s) && req_is_wb &&
-          (socket_id != s) |-> lnk_req_ready);
+          lnk_req_room[SOCKETS+s] && rqt_req_valid && (rqt_req_dst == s) && req_is_wb |->
+          lnk_req_ready);
       a_rd_room_holds :
       assert property (@(posedge clk) disable iff (off)
           lnk_req_room[s] && !(req_take && (rqt_req_dst == s) && !req_is_wb) |=>
@@ -161,6 +160,57 @@ module aeg_lnk_sva (
           lnk_req_room[SOCKETS+s]);
     end
   endgenerate
+
+  // local request queues
+  // a model queue per class holds every local request taken from the requester, and the home
+  // must receive them in that order, whether they pass the queue or wait in it
+  logic [MSG_W-1:0] local_order[2][$];
+  wire [1:0] local_take = {
+    req_take && (rqt_req_dst == socket_id) && req_is_wb,
+    req_take && (rqt_req_dst == socket_id) && !req_is_wb
+  };
+  wire [1:0] local_home_take = {
+    lnk_hom_wb_valid[socket_id] && hom_wb_ready[socket_id],
+    lnk_hom_rd_valid[socket_id] && hom_rd_ready[socket_id]
+  };
+  wire [MSG_W-1:0] local_home_msg[2];
+
+  assign local_home_msg[0] = lnk_hom_rd_msg[socket_id*MSG_W+:MSG_W];
+  assign local_home_msg[1] = lnk_hom_wb_msg[socket_id*MSG_W+:MSG_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      local_order[0].delete();
+      local_order[1].delete();
+    end else if (armed) begin
+      for (int c = 0; c < 2; c++) begin
+        if (local_take[c]) local_order[c].push_back(rqt_req_msg);
+        if (local_home_take[c]) begin
+          a_local_order :
+          assert (local_order[c].size() > 0 && local_order[c][0] == local_home_msg[c])
+          else $error("local %s request to the home out of order", c ? "writeback" : "read");
+          if (local_order[c].size() > 0) void'(local_order[c].pop_front());
+        end
+      end
+    end
+  end
+
+  a_local_rd_push_room :
+  assert property (@(posedge clk) disable iff (off)
+      aeg_lnk.u_local_rd.push |-> aeg_lnk.u_local_rd.count_q != 3'd4);
+  a_local_rd_pop_filled :
+  assert property (@(posedge clk) disable iff (off)
+      aeg_lnk.u_local_rd.pop |-> aeg_lnk.u_local_rd.count_q != 3'd0);
+  a_local_rd_count :
+  assert property (@(posedge clk) disable iff (off) aeg_lnk.u_local_rd.count_q <= 3'd4);
+  a_local_wb_push_room :
+  assert property (@(posedge clk) disable iff (off)
+      aeg_lnk.u_local_wb.push |-> aeg_lnk.u_local_wb.count_q != 3'd4);
+  a_local_wb_pop_filled :
+  assert property (@(posedge clk) disable iff (off)
+      aeg_lnk.u_local_wb.pop |-> aeg_lnk.u_local_wb.count_q != 3'd0);
+  a_local_wb_count :
+  assert property (@(posedge clk) disable iff (off) aeg_lnk.u_local_wb.count_q <= 3'd4);
 
   // queue heads by socket hold until taken
   generate
