@@ -1241,8 +1241,10 @@ Messages between units
 
 Units exchange messages in the slot format through ``aeg_lnk``, which sends a
 message to a link port or, when the destination is this socket, loops it back
-to the local unit. The local loopback of REQ and SNP has no register, so a local
-request reaches the home in the cycle it is offered.
+to the local unit. The local loopback of SNP has no register. REQ is looped
+back through a request queue per class (4 reads and 4 writebacks) that is
+bypassed while it is empty, so on an idle bridge a local request reaches the
+home in the cycle it is offered.
 
 .. list-table:: Message channels
    :header-rows: 1
@@ -1289,10 +1291,11 @@ Request room
 ``aeg_lnk`` drives ``lnk_req_room`` (8 bits) from registers. Bit d is high
 when a read request for socket d offered on ``rqt_req`` in this cycle would be
 accepted, and bit 4+d likewise for a writeback request. The local socket's
-bits give the room of the loopback path into the home. That path holds no
-queue, so the local bits are high from the cycle after the filter walk has
-finished, and a local request may still wait on ``lnk_req_ready`` until the
-home takes it into a tracker. ``aeg_rqt`` keeps one
+bits give the room of the local request queue of that class. They are high
+from the cycle after the filter walk has finished while that queue has a free
+entry, and a local request is never refused while its bit is high, whether
+or not the home has a free tracker. Local requests of one class reach the
+home in the order they were accepted. ``aeg_rqt`` keeps one
 request queue per home and offers a request only when its room bit is high, so
 a home without credits never holds back requests to the others. Only
 ``aeg_rqt`` takes request credits, so a room bit that was high stays high

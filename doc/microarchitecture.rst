@@ -51,10 +51,10 @@ the earliest. A lookup result whose
 home has room goes to ``rqt_req`` in its own cycle when no head is ready,
 which keeps the local miss at 6 cycles. A request that is offered and not
 taken is kept in a hold register and offered again before anything else.
-The room rule allows that for a remote home only after a port is
-reinitialized, but the local loopback holds no queue, so a local request
-waits there while every read tracker of the local home is busy, and the
-requests to other homes wait behind it. Because the home's ready arrives late in
+The room rule allows that only after a port is reinitialized, because the
+link takes every request whose room bit is high, local ones included. A
+local request that finds every tracker of its home busy waits in the link's
+local queue, not in the hold register. Because the home's ready arrives late in
 the cycle, trackers learn that their request was taken one cycle later.
 
 The requester keeps two line buffers of 128 by 512 bits instead of one,
@@ -241,7 +241,7 @@ written into the line buffer, which has one write port. A read and a
 writeback of one line offered in the same cycle are ordered read first.
 
 The local request reaches the home from the requester through the loopback
-late in its cycle. The source picks of the read and writeback heads are
+late in its cycle, unless it waits in the link's local queue. The source picks of the read and writeback heads are
 therefore made twice, with and without the local source, from the remote
 valids and the round-robin priority, and the local valid only chooses between
 the two results. The other picks of the unit are the library's masked pick
@@ -323,8 +323,19 @@ slot that the home or snoop responder frees is counted for return one cycle
 later, because the pop follows their late ready. The
 flit register is followed by a skid register, so ``lnk_tx_ready`` steers
 only those two registers. The request room of a remote home is the not-full
-state of its read or writeback staging queue, and the room of the local home
-is a register set once the filter walk has finished.
+state of its read or writeback staging queue.
+
+Local requests pass through ``aeg_lnk_local_queue``, one instance for reads
+and one for writebacks, each holding 4 requests. While the queue is empty a
+request goes straight to the home, and when the home does not take it, it
+is written into the queue instead. While the queue holds requests, its head
+is offered to the home and a new request of that class is queued behind it.
+The room bit, the empty state that selects between the head and the
+requester's message, and the filled state are registers computed from the
+next count. The local valid into the home therefore gains only one gate. The
+entry is written on every accepted request, because the slot at the write
+pointer is free while there is room. Only the write pointer and the count
+wait for the home's late ready.
 
 Each receive port takes flits into a register with a skid register beside
 it, so ``lnk_rx_ready`` comes from a register. A header is unpacked one

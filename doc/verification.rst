@@ -1095,8 +1095,6 @@ the tests' own, because the interface specification gives none. The rule that
 ``apb_reset`` checks, no transfer before the synchronized reset has ended, is
 stricter than the Clock and reset section of the interface specification,
 which lets a read complete in the first cycle after ``rst_n`` rises.
-``local_home_block`` fails on the design and stays in the test list as a
-known failure (README known issues).
 
 Learning wait, line check and exact counter tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

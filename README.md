@@ -203,11 +203,6 @@ The last `make synth` run gave a total negative slack of -93,710 ps over
   bounds and sums under random traffic in `top/counters`.
 - A receive port unpacks one message per cycle, so a header flit with three
   messages holds the port for three cycles.
-- The local loopback into the home holds no queue. While every read tracker
-  of the local home is busy, a local read waits in the requester's hold
-  register and the requests to other homes wait behind it. In
-  `top/local_home_block`, a known failure, a read to home 1 was serialized
-  2,841 cycles after its acceptance, against a bound of 120.
 - `make model` failed in its last run because `msg_race` and `msg_leave`
   reached the 300 s limit at a machine load average near 90. Their model is
   unchanged since the run before, which passed. Every pipeline
