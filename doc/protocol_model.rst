@@ -406,15 +406,11 @@ Results
 The table gives the last ``make model`` run, with every run three threads wide and one after the
 other, on a shared 8-core machine whose load average stayed between 78 and 100. The switch runs
 stop at their first error, so their state counts depend on the order in which the threads
-search. ``msg_race`` and ``msg_leave`` reached the 300 s limit in that run, so ``make model``
-failed. Their model is unchanged since the previous ``make model`` run, which passed with
-``msg_race`` at 3,487,917 states in 122 s and ``msg_leave`` within the limit. ``msg_leave`` was
-stopped with two states left in its queue, out of
-1,717,344 in a full search. A second run of ``msg_race``, started beside the end of that
-``make model``, had searched 970,000 states after 151 s and was stopped. Both runs were then
-started together at a load average near 60, and after 136 s ``msg_race`` had searched 780,000
-states and ``msg_leave`` 620,000, so they were stopped as well. Both runs must be repeated on a
-quieter machine before the message model counts as checked again.
+search. ``msg_race`` and ``msg_leave`` reached the 300 s limit in that run, although their model
+had not changed since the previous ``make model`` run, which passed. Both were then run again on
+their own (``dv/model/run.sh BUILD msg_race msg_leave``, two threads each, load average below 25)
+and passed: ``msg_race`` with 3,487,917 states in 222 s and ``msg_leave`` with 1,717,344 states
+in 108 s, both full searches.
 
 Every other configuration passed and every switch found its error, MC-1 to MC-11, so MC-7 is
 now confirmed in the pipeline model. The whole ``make model`` run took 46 minutes, of which the searches
@@ -432,17 +428,17 @@ took 20 minutes and translation and compiling the rest.
      - 79 s
      - no error
    * - ``msg_race``
-     - 2,020,000 when stopped
-     - 300 s
-     - time limit reached (3,487,917 states in 122 s in the previous run)
+     - 3,487,917
+     - 222 s
+     - no error (run again on its own, see above)
    * - ``msg_backinv``
      - 226,756
      - 33 s
      - no error
    * - ``msg_leave``
-     - 1,710,000 when stopped
-     - 300 s
-     - time limit reached, 2 states left in the queue
+     - 1,717,344
+     - 108 s
+     - no error (run again on its own, see above)
    * - ``msg_epoch``
      - 14,474
      - 4 s

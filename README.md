@@ -93,10 +93,13 @@ targets are measured by tests of the list and can be run alone with
 equivalence proofs of the planted faults that no test can catch, and
 `make synth` the full-size synthesis, all outside CI.
 `make test SIM=verilator` runs the tests under Verilator instead of the team
-simulator. It builds the four benches first,
-which took 77 s, 181 s, 23 s and 418 s (top level) with three compile jobs
-on a shared 8-core machine, and the whole list then ran with the same
-verdict for every row as under the team simulator, 21.5 minutes in all. The
+simulator. It builds the four benches first, which took 77 s, 181 s, 23 s
+and 418 s (top level) with three compile jobs on a shared 8-core machine.
+The whole list as it stood before the learning wait ran with the same
+verdict for every row as under the team simulator, 21.5 minutes in all. Of
+the tests added or changed since, 23 ran under Verilator on the design
+before the local request queue with the same verdicts as under the team
+simulator, and `top/search_backpressure` fails there (Known issues). The
 team's tools, and which step each one runs, are listed in
 `tools/README.rst`.
 
@@ -171,15 +174,14 @@ The last `make synth` run gave a total negative slack of -33,717 ps over
   bounds and sums under random traffic in `top/counters`.
 - A receive port unpacks one message per cycle, so a header flit with three
   messages holds the port for three cycles.
-- `make model` failed in its last run because `msg_race` and `msg_leave`
-  reached the 300 s limit at a machine load average near 90. Their model is
-  unchanged since the run before, which passed. Every pipeline
-  configuration passed and all eleven counterexample switches (MC-1 to
-  MC-11) were found. The models leave parts out (`doc/protocol_model.rst`).
-  Set reservations are in neither model, no pipeline run holds two
-  trackers, snoops and victims with two-line regions at once, drain is
-  checked in `msg_epoch` and in every pipeline run but `pipe_snoop`, and
-  rejoin only in the lone-reset run.
+- In the last `make model`, run on a heavily loaded machine, `msg_race` and
+  `msg_leave` reached the 300 s limit. Run again on their own they passed
+  (222 s and 108 s), and every other configuration passed, with all eleven
+  counterexample switches (MC-1 to MC-11) found. The models leave parts out
+  (`doc/protocol_model.rst`). Set reservations are in neither model, no
+  pipeline run holds two trackers, snoops and victims with two-line regions
+  at once, drain is checked in `msg_epoch` and in every pipeline run but
+  `pipe_snoop`, and rejoin only in the lone-reset run.
 - Three of the thirty planted faults cannot change the bridge's behaviour
   and are proved equivalent by `make mutant_proofs`, which runs outside CI
   because it takes about 15 minutes (`doc/mutants.rst`). The other 27 are
@@ -187,6 +189,10 @@ The last `make synth` run gave a total negative slack of -33,717 ps over
   depends on the stale way of every tracker being way 0 after reset, and
   `top/search_backpressure` (row 20) forces a ready inside the design and
   allows one idle cycle taken from the design rather than the specification.
+- Under Verilator `top/search_backpressure` fails on a checker assertion of
+  the snoop responder (`a_wbq_hold`), while it passes under the team
+  simulator. The test forces a ready inside the design, and the two
+  simulators apply the force differently. This was not analyzed further.
 - The random tests do not reach some races that only directed tests cover
   (a snoop held at the LLC port, two ops of one set in consecutive cycles, a
   slot release waking a parked read), and outside `rfa/random_ways` and
