@@ -94,19 +94,11 @@ module aeg_biv (
 
   reg freed_q;
 
-  // lowest set bit, with a log-depth prefix or
-  function [AEG_LINES-1:0] lowest;
-    input [AEG_LINES-1:0] vec;
-    integer d;
-    reg [AEG_LINES-1:0] acc;
-    begin
-      acc = vec;
-      for (d = 1; d < AEG_LINES; d = d + d) begin
-        acc = acc | (acc << d);
-      end
-      lowest = vec & ~(acc << 1);
-    end
-  endfunction
+  // lowest set bit, from the shared one-hot functions
+  localparam N = AEG_LINES;
+  localparam ID_W = AEG_LIDX_W;
+
+  `include "aeg_onehot.vh"
 
   // index of the lowest set bit, halves merged level by level so that the
   // index does not wait for the one-hot of the lowest bit
