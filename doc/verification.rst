@@ -871,7 +871,7 @@ the final design, seed 1, except where a make target is named.
      - met
      - ``make test FILTER=top/pin_progress``
 
-The snoop share is 0.1035 on seed 2 and 0.1008 on seed 3
+The snoop share is 0.1043 on seed 2 and 0.1045 on seed 3
 (``make run BENCH=perf T=snoop_ratio S=2``, and ``S=3``).
 
 .. list-table:: Filtered snoops by region class, seed 1

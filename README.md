@@ -112,42 +112,43 @@ team's tools, and which step each one runs, are listed in
 | Filtered snoops as a share of broadcast snoops, packet workload | at most 15% | 10.21% (seed 1) | `make snoop_ratio` |
 | Longest acceptance stop at a mode change, requests in 40% of cycles | at most 32 cycles | missed, 59 cycles (seed 1) | `make mode_stop` |
 | Longest acceptance stop at a mode change, requests in 16% of cycles | at most 32 cycles | 0 cycles (seed 1) | `make mode_stop` |
-| Clock, ASAP7 slow corner | 600 MHz (1,667 ps) | missed, worst setup slack -240.5 ps after synthesis | `make synth` |
+| Clock, ASAP7 slow corner | 600 MHz (1,667 ps) | missed, worst setup slack -193.3 ps after synthesis | `make synth` |
 
-The snoop share is 10.35% on seed 2 and 10.08% on seed 3
+The snoop share is 10.43% on seed 2 and 10.45% on seed 3
 (`make run BENCH=perf T=snoop_ratio S=2`, and `S=3`). The request rate of
 the packet workload is the test's own choice, because the specification gives
 none, and `doc/verification.rst` derives the 16% rate from the filter's one
 op per clock.
 
-The last `make synth` run gave a total negative slack of -33,717 ps over
-461,127 cells, and the synthesis tool's layout estimate met the clock with
-13 ps to spare. Slacks are taken with ideal clocks and fan-out wire loads.
+The last `make synth` run gave a total negative slack of -88,644 ps over
+463,295 cells, and the synthesis tool's layout estimate met the clock with
+33 ps to spare. Slacks are taken with ideal clocks and fan-out wire loads.
 
 | Unit | Worst setup slack (ps) | Total negative slack (ps) | Cells |
 |---|---|---|---|
-| `aeg_rqt` | -240.5 | -33,549.1 | 184,676 |
-| `aeg_rfa` | 111.4 | 0 | 70,129 |
-| `aeg_rse` | 150.2 | 0 | 2,167 |
-| `aeg_hom` | -53.8 | -168.2 | 64,141 |
-| `aeg_snp` | 57.7 | 0 | 24,319 |
-| `aeg_biv` | 18.5 | 0 | 15,488 |
-| `aeg_lnk` | 20.1 | 0 | 97,784 |
-| `aeg_cfg` | 142.9 | 0 | 2,128 |
+| `aeg_rqt` | -193.3 | -47,538.2 | 184,675 |
+| `aeg_rfa` | 132.1 | 0 | 70,105 |
+| `aeg_rse` | 132.1 | 0 | 2,163 |
+| `aeg_hom` | -185.3 | -41,056.4 | 64,886 |
+| `aeg_snp` | -2.9 | -5.7 | 23,988 |
+| `aeg_biv` | 48.7 | 0 | 15,504 |
+| `aeg_lnk` | -18.9 | -43.6 | 99,548 |
+| `aeg_cfg` | 195.3 | 0 | 2,131 |
 | top-level glue | | | 295 |
 
 ## Known issues
 
 - Timing: `make synth` misses 600 MHz at the slow corner. The worst paths
-  are in `aeg_rqt`: the fill pick (the ready fills through the 96-tracker
-  pick into the fill register), the writeback-buffer read address (the
-  search-answer count through the response pick, driving eight macros), and
-  the allocation of a new tracker from `llc_req_valid`. In `aeg_hom` the
-  local Private miss no longer fails. Its line search now runs a cycle after
-  arrival, and the worst path there runs from that search into the request
-  register, which also makes `mem_req_valid` depend on the search rather than
-  come straight from a register. Figures move by up to about 150 ps between
-  runs of unchanged logic.
+  are the search-answer row of the requester's writeback buffer (from the
+  filter result bus, in `aeg_rqt`), the fill pick and the writeback-buffer
+  read address in `aeg_rqt`, and in `aeg_hom` the line search that runs a
+  cycle after arrival, through `mem_req_valid` into the read tracker state.
+  That search also makes `mem_req_valid` depend on logic rather than come
+  straight from a register. In `aeg_lnk` the room bit of the local request
+  queue waits for the home's ready (-18.9 ps). Synthesis of the same sources
+  gives the same figures, but a change in one unit moves the others: the run
+  before the local request queue, with `aeg_hom` unchanged, gave -53.8 ps
+  in `aeg_hom`, -240.5 ps in `aeg_rqt` and -33,717 ps in all.
 - The mode-change target is missed at a request rate of 40% of cycles. The
   way-mask reduction after a filter enable stopped `llc_req` for 59 cycles
   (144 before the learning wait). At that rate every bridge is offered more
