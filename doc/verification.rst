@@ -854,13 +854,13 @@ the final design, seed 1, except where a make target is named.
      - ``make throughput``
    * - Filtered snoops as a share of broadcast snoops
      - at most 0.15
-     - 0.1021 (6,100 snoop messages for 19,906 serialized reads filtered,
+     - 0.1007 (6,047 snoop messages for 20,017 serialized reads filtered,
        3.0 per read broadcast)
      - ``make snoop_ratio``
    * - Longest ``llc_req`` stop at a mode change, requests in 40% of cycles
      - at most 32 cycles
-     - 59 cycles, missed (FILTER_EN 0: 0, FILTER_EN 1: 0, WAY_MASK 0x0F:
-       59, WAY_MASK 0xFF: 0, MEMBERS: 0)
+     - 76 cycles, missed (FILTER_EN 0: 0, FILTER_EN 1: 0, WAY_MASK 0x0F:
+       76, WAY_MASK 0xFF: 0, MEMBERS: 0)
      - ``make mode_stop``
    * - Longest ``llc_req`` stop at a mode change, requests in 16% of cycles
      - at most 32 cycles
@@ -881,36 +881,36 @@ The snoop share is 0.1043 on seed 2 and 0.1045 on seed 3
      - Reads
      - Snoop messages
    * - Ring region, first read
-     - 283
-     - 849
+     - 284
+     - 852
    * - Ring region, later reads
-     - 17,858
+     - 17,982
      - 0
    * - Flow table
-     - 952
-     - 2,812
+     - 959
+     - 2,819
    * - Counters
-     - 813
-     - 2,439
+     - 792
+     - 2,376
 
 First reads of ring regions snoop all three sockets, as they must. Later
 reads of a ring region wait for the merge of its first read (the learning
 wait) and then find it Private, so they snoop nobody. Before the learning
 wait they sent 37.7% of the filtered snoops and the share was 0.1597. The
 flow table and the counters are held by several sockets and are snooped on
-nearly every read, which alone gives 0.088.
+nearly every read, which alone gives 0.087.
 
-In the snoop-ratio windows every bridge was offered 1.32 to 1.35 ops per
-clock and accepted 0.93 to 0.94 in filtered mode, and was offered 1.02 to
-1.15 and accepted 0.69 to 0.76 in broadcast mode. Ops wait in both modes, so
+In the snoop-ratio windows every bridge was offered 1.31 to 1.34 ops per
+clock and accepted 0.93 to 0.94 in filtered mode, and was offered 0.85 to
+0.95 and accepted 0.61 to 0.66 in broadcast mode. Ops wait in both modes, so
 the pipeline takes fewer ops than the one per clock that the bound above
 assumes, most of all with broadcast traffic. The re-entries of reads that
 wait for a learning read are part of the filtered figure.
 
 In ``mode_stop`` the long stop falls in the window of the way-mask reduction
 that follows the filter enable, while the broadcast epoch drains, and the
-bridges were offered 1.67 to 1.82 ops per clock in that epoch. The longest
-stop outside the windows took 15 cycles. ``mode_stop_carried`` stopped
+bridges were offered 1.63 to 1.73 ops per clock in that epoch. The longest
+stop outside the windows took 16 cycles. ``mode_stop_carried`` stopped
 ``llc_req`` in no cycle, inside the windows or outside them. A missed target
 stays in the test list as a known failure with its figure.
 

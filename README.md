@@ -109,8 +109,8 @@ team's tools, and which step each one runs, are listed in
 |---|---|---|---|
 | Local Private miss, `llc_req` handshake to `mem_req` valid | at most 6 cycles | 6 cycles | `make latency` |
 | Lookups per clock, 70% requests and 30% snoops, four sockets | at least 0.85 | 0.972 (seed 1) | `make throughput` |
-| Filtered snoops as a share of broadcast snoops, packet workload | at most 15% | 10.21% (seed 1) | `make snoop_ratio` |
-| Longest acceptance stop at a mode change, requests in 40% of cycles | at most 32 cycles | missed, 59 cycles (seed 1) | `make mode_stop` |
+| Filtered snoops as a share of broadcast snoops, packet workload | at most 15% | 10.07% (seed 1) | `make snoop_ratio` |
+| Longest acceptance stop at a mode change, requests in 40% of cycles | at most 32 cycles | missed, 76 cycles (seed 1) | `make mode_stop` |
 | Longest acceptance stop at a mode change, requests in 16% of cycles | at most 32 cycles | 0 cycles (seed 1) | `make mode_stop` |
 | Clock, ASAP7 slow corner | 600 MHz (1,667 ps) | missed, worst setup slack -193.3 ps after synthesis | `make synth` |
 
@@ -150,14 +150,16 @@ The last `make synth` run gave a total negative slack of -88,644 ps over
   before the local request queue, with `aeg_hom` unchanged, gave -53.8 ps
   in `aeg_hom`, -240.5 ps in `aeg_rqt` and -33,717 ps in all.
 - The mode-change target is missed at a request rate of 40% of cycles. The
-  way-mask reduction after a filter enable stopped `llc_req` for 59 cycles
-  (144 before the learning wait). At that rate every bridge is offered more
-  filter ops than the one per clock it can take (1.3 to 1.8 in the epochs of
-  the changes), so the read trackers fill and acceptance stops whether or not
-  a mode changes (15 cycles at most outside the mode-change windows). At 16%
+  way-mask reduction after a filter enable stopped `llc_req` for 76 cycles
+  (59 on the design before the local request queue, and 144 at the filter
+  enable before the learning wait). At that rate every bridge is offered
+  more filter ops than the one per clock it can take (1.5 to 1.7 in the
+  epochs of the filter disable and the way-mask reduction), so the read
+  trackers fill and acceptance stops whether or not
+  a mode changes (16 cycles at most outside the mode-change windows). At 16%
   no mode change stops `llc_req` (`perf/mode_stop_carried`).
 - The filter pipeline takes fewer ops than one per clock while ops wait for
-  it, 0.69 to 0.76 per clock with broadcast traffic and 0.93 to 0.94 in
+  it, 0.61 to 0.66 per clock with broadcast traffic and 0.93 to 0.94 in
   filtered mode in the snoop-ratio run. The cause has not been measured.
 - Set reservations bound the wait of the read or sweep that holds a set's
   reservation, not of the other reads of that set, which re-enter at each
