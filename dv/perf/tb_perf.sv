@@ -60,41 +60,6 @@ module tb_perf;
   logic sock_rst_n[SOCKS];
 
   for (genvar s = 0; s < SOCKS; s++) begin : g_sock
-    wire llc_req_valid;
-    wire llc_req_ready;
-    wire llc_req_opc;
-    wire [41:0] llc_req_addr;
-    wire llc_wb_valid;
-    wire llc_wb_ready;
-    wire llc_wb_opc;
-    wire [41:0] llc_wb_addr;
-    wire [511:0] llc_wb_data;
-    wire llc_rsp_valid;
-    wire llc_rsp_ready;
-    wire [41:0] llc_rsp_addr;
-    wire [1:0] llc_rsp_state;
-    wire [511:0] llc_rsp_data;
-    wire llc_snp_valid;
-    wire llc_snp_ready;
-    wire [1:0] llc_snp_opc;
-    wire [41:0] llc_snp_addr;
-    wire [8:0] llc_snp_tag;
-    wire llc_snp_rsp_valid;
-    wire llc_snp_rsp_ready;
-    wire [8:0] llc_snp_rsp_tag;
-    wire [1:0] llc_snp_rsp_state;
-    wire [511:0] llc_snp_rsp_data;
-    wire mem_req_valid;
-    wire mem_req_ready;
-    wire mem_req_write;
-    wire [41:0] mem_req_addr;
-    wire [5:0] mem_req_tag;
-    wire [511:0] mem_req_data;
-    wire mem_rsp_valid;
-    wire mem_rsp_ready;
-    wire [5:0] mem_rsp_tag;
-    wire mem_rsp_write;
-    wire [511:0] mem_rsp_data;
     wire [2:0] lnk_tx_valid;
     wire [767:0] lnk_tx_flit;
     wire [2:0] lnk_rx_ready;
@@ -120,46 +85,13 @@ module tb_perf;
       end
     end
 
-    aeg_top u_bridge (
+    aeg_tb_sock #(
+        .SOCK(s),
+        .PERF_LLC(1)
+    ) u_sock (
         .clk(sock_clk[s]),
         .rst_n(sock_rst_n[s]),
-        .socket_id(2'(s)),
         .socket_present(4'b1111),
-        .llc_req_valid(llc_req_valid),
-        .llc_req_ready(llc_req_ready),
-        .llc_req_opc(llc_req_opc),
-        .llc_req_addr(llc_req_addr),
-        .llc_wb_valid(llc_wb_valid),
-        .llc_wb_ready(llc_wb_ready),
-        .llc_wb_opc(llc_wb_opc),
-        .llc_wb_addr(llc_wb_addr),
-        .llc_wb_data(llc_wb_data),
-        .llc_rsp_valid(llc_rsp_valid),
-        .llc_rsp_ready(llc_rsp_ready),
-        .llc_rsp_addr(llc_rsp_addr),
-        .llc_rsp_state(llc_rsp_state),
-        .llc_rsp_data(llc_rsp_data),
-        .llc_snp_valid(llc_snp_valid),
-        .llc_snp_ready(llc_snp_ready),
-        .llc_snp_opc(llc_snp_opc),
-        .llc_snp_addr(llc_snp_addr),
-        .llc_snp_tag(llc_snp_tag),
-        .llc_snp_rsp_valid(llc_snp_rsp_valid),
-        .llc_snp_rsp_ready(llc_snp_rsp_ready),
-        .llc_snp_rsp_tag(llc_snp_rsp_tag),
-        .llc_snp_rsp_state(llc_snp_rsp_state),
-        .llc_snp_rsp_data(llc_snp_rsp_data),
-        .mem_req_valid(mem_req_valid),
-        .mem_req_ready(mem_req_ready),
-        .mem_req_write(mem_req_write),
-        .mem_req_addr(mem_req_addr),
-        .mem_req_tag(mem_req_tag),
-        .mem_req_data(mem_req_data),
-        .mem_rsp_valid(mem_rsp_valid),
-        .mem_rsp_ready(mem_rsp_ready),
-        .mem_rsp_tag(mem_rsp_tag),
-        .mem_rsp_write(mem_rsp_write),
-        .mem_rsp_data(mem_rsp_data),
         .lnk_tx_valid(lnk_tx_valid),
         .lnk_tx_ready(tx_ready),
         .lnk_tx_flit(lnk_tx_flit),
@@ -172,66 +104,12 @@ module tb_perf;
         .paddr(paddr[s]),
         .pwdata(pwdata[s]),
         .pstrb(4'hf),
-        .pprot(3'd0),
         .pready(pready[s]),
         .prdata(prdata[s]),
         .pslverr(pslverr[s]),
-        .irq(irq[s])
+        .irq(irq[s]),
+        .busy(sock_busy[s])
     );
-
-    aeg_perf_llc #(
-        .SOCK(s)
-    ) u_llc (
-        .clk(sock_clk[s]),
-        .rst_n(sock_rst_n[s]),
-        .llc_req_valid(llc_req_valid),
-        .llc_req_ready(llc_req_ready),
-        .llc_req_opc(llc_req_opc),
-        .llc_req_addr(llc_req_addr),
-        .llc_wb_valid(llc_wb_valid),
-        .llc_wb_ready(llc_wb_ready),
-        .llc_wb_opc(llc_wb_opc),
-        .llc_wb_addr(llc_wb_addr),
-        .llc_wb_data(llc_wb_data),
-        .llc_rsp_valid(llc_rsp_valid),
-        .llc_rsp_ready(llc_rsp_ready),
-        .llc_rsp_addr(llc_rsp_addr),
-        .llc_rsp_state(llc_rsp_state),
-        .llc_rsp_data(llc_rsp_data),
-        .llc_snp_valid(llc_snp_valid),
-        .llc_snp_ready(llc_snp_ready),
-        .llc_snp_opc(llc_snp_opc),
-        .llc_snp_addr(llc_snp_addr),
-        .llc_snp_tag(llc_snp_tag),
-        .llc_snp_rsp_valid(llc_snp_rsp_valid),
-        .llc_snp_rsp_ready(llc_snp_rsp_ready),
-        .llc_snp_rsp_tag(llc_snp_rsp_tag),
-        .llc_snp_rsp_state(llc_snp_rsp_state),
-        .llc_snp_rsp_data(llc_snp_rsp_data)
-    );
-
-    aeg_tb_mem #(
-        .SOCK(s)
-    ) u_mem (
-        .clk(sock_clk[s]),
-        .rst_n(sock_rst_n[s]),
-        .mem_req_valid(mem_req_valid),
-        .mem_req_ready(mem_req_ready),
-        .mem_req_write(mem_req_write),
-        .mem_req_addr(mem_req_addr),
-        .mem_req_tag(mem_req_tag),
-        .mem_req_data(mem_req_data),
-        .mem_rsp_valid(mem_rsp_valid),
-        .mem_rsp_ready(mem_rsp_ready),
-        .mem_rsp_tag(mem_rsp_tag),
-        .mem_rsp_write(mem_rsp_write),
-        .mem_rsp_data(mem_rsp_data)
-    );
-
-    assign sock_busy[s] = u_llc.reads_outstanding != 0 || u_llc.victims_pending != 0 ||
-        u_llc.snoops_pending != 0 || u_mem.pending_count != 0 || llc_req_valid || llc_wb_valid ||
-        llc_rsp_valid || llc_snp_valid || llc_snp_rsp_valid || mem_req_valid || mem_rsp_valid ||
-        |lnk_tx_valid;
   end
 
   // bridge links, port k naming the k-th other socket
@@ -365,12 +243,12 @@ module tb_perf;
   always @(posedge clk) begin
     if (rst_n && lookups_on) begin
       lookup_cycles++;
-      if (req_op_taken && g_sock[0].u_bridge.rqt_cancel_p1) lookups_cancelled++;
-      if (g_sock[0].u_bridge.rqt_req_op_valid && g_sock[0].u_bridge.rfa_req_op_ready) lookups_req++;
-      if (g_sock[0].u_bridge.snp_op_valid && g_sock[0].u_bridge.rfa_snp_op_ready) lookups_snp++;
+      if (req_op_taken && g_sock[0].u_sock.u_bridge.rqt_cancel_p1) lookups_cancelled++;
+      if (g_sock[0].u_sock.u_bridge.rqt_req_op_valid && g_sock[0].u_sock.u_bridge.rfa_req_op_ready) lookups_req++;
+      if (g_sock[0].u_sock.u_bridge.snp_op_valid && g_sock[0].u_sock.u_bridge.rfa_snp_op_ready) lookups_snp++;
     end
-    req_op_taken = rst_n && lookups_on && g_sock[0].u_bridge.rqt_req_op_valid &&
-        g_sock[0].u_bridge.rfa_req_op_ready;
+    req_op_taken = rst_n && lookups_on && g_sock[0].u_sock.u_bridge.rqt_req_op_valid &&
+        g_sock[0].u_sock.u_bridge.rfa_req_op_ready;
   end
 
   // filter op channels of every bridge, one segment per epoch
@@ -407,20 +285,20 @@ module tb_perf;
       bit [4:0] valid;
       bit [4:0] ready;
       int segment;
-      epoch = g_sock[s].u_bridge.cfg_epoch;
+      epoch = g_sock[s].u_sock.u_bridge.cfg_epoch;
       if (rst_n && s < sock_count && ops_on) begin
         if (epoch != ops_epoch[s] && ops_segment[s] < SEGMENTS - 1) ops_segment[s]++;
         segment = ops_segment[s];
-        valid = {g_sock[s].u_bridge.biv_swp_valid, g_sock[s].u_bridge.rqt_rpl_valid,
-                 g_sock[s].u_bridge.rqt_mrg_valid, g_sock[s].u_bridge.snp_op_valid,
-                 g_sock[s].u_bridge.rqt_req_op_valid};
-        ready = {g_sock[s].u_bridge.rfa_swp_ready, g_sock[s].u_bridge.rfa_rpl_ready,
-                 g_sock[s].u_bridge.rfa_mrg_ready, g_sock[s].u_bridge.rfa_snp_op_ready,
-                 g_sock[s].u_bridge.rfa_req_op_ready};
+        valid = {g_sock[s].u_sock.u_bridge.biv_swp_valid, g_sock[s].u_sock.u_bridge.rqt_rpl_valid,
+                 g_sock[s].u_sock.u_bridge.rqt_mrg_valid, g_sock[s].u_sock.u_bridge.snp_op_valid,
+                 g_sock[s].u_sock.u_bridge.rqt_req_op_valid};
+        ready = {g_sock[s].u_sock.u_bridge.rfa_swp_ready, g_sock[s].u_sock.u_bridge.rfa_rpl_ready,
+                 g_sock[s].u_sock.u_bridge.rfa_mrg_ready, g_sock[s].u_sock.u_bridge.rfa_snp_op_ready,
+                 g_sock[s].u_sock.u_bridge.rfa_req_op_ready};
         ops_cycles[s][segment]++;
         ops_offered[s][segment] += $countones(valid);
         if (valid[0] && ready[0]) begin
-          if (g_sock[s].u_bridge.rqt_req_op[3:0] inside {4'd3, 4'd4}) ops_taken[s][segment][OP_EVICT]++;
+          if (g_sock[s].u_sock.u_bridge.rqt_req_op[3:0] inside {4'd3, 4'd4}) ops_taken[s][segment][OP_EVICT]++;
           else ops_taken[s][segment][OP_READ]++;
         end
         if (valid[1] && ready[1]) ops_taken[s][segment][OP_SNOOP]++;

@@ -107,11 +107,11 @@
 
   for (genvar s = 0; s < SOCKS; s++) begin : g_count
     always @(posedge clk) begin
-      if (rst_n && s < sock_count && g_sock[s].u_bridge.u_hom.hom_ser_valid) begin
+      if (rst_n && s < sock_count && g_sock[s].u_sock.u_bridge.u_hom.hom_ser_valid) begin
         int class_index;
         int snoops;
-        class_index = region_class(g_sock[s].u_bridge.u_hom.hom_ser_addr);
-        snoops = $countones(g_sock[s].u_bridge.u_hom.hom_ser_sset);
+        class_index = region_class(g_sock[s].u_sock.u_bridge.u_hom.hom_ser_addr);
+        snoops = $countones(g_sock[s].u_sock.u_bridge.u_hom.hom_ser_sset);
         ser_total++;
         snoop_total += snoops;
         class_sers[class_index]++;
@@ -256,7 +256,7 @@
   for (genvar s = 0; s < SOCKS; s++) begin : g_stop
     always @(posedge clk) begin
       bit stalled;
-      stalled = g_sock[s].llc_req_valid && !g_sock[s].llc_req_ready;
+      stalled = g_sock[s].u_sock.llc_req_valid && !g_sock[s].u_sock.llc_req_ready;
       if (!rst_n || s >= sock_count) begin
         stop_window[s] = 0;
         outside_max[s] = 0;
@@ -265,9 +265,9 @@
         stop_run[s] = stalled ? stop_run[s] + 1 : 0;
         if (stop_run[s] > stop_max[s]) begin
           stop_max[s] = stop_run[s];
-          stop_reads[s] = g_sock[s].u_llc.reads_outstanding;
+          stop_reads[s] = g_sock[s].u_sock.g_llc.u_llc.reads_outstanding;
         end
-        if (g_sock[s].u_bridge.cfg_epoch != stop_epoch[s]) begin
+        if (g_sock[s].u_sock.u_bridge.cfg_epoch != stop_epoch[s]) begin
           stop_window[s] = 0;
           outside_run[s] = 0;
           flip_at[s] = cycle;
@@ -279,12 +279,12 @@
           outside_max[s] = outside_run[s];
           outside_at[s] = cycle;
         end
-        stop_epoch[s] = g_sock[s].u_bridge.cfg_epoch;
+        stop_epoch[s] = g_sock[s].u_sock.u_bridge.cfg_epoch;
         if (psel[s] && penable[s] && pwrite[s] && paddr[s] == REG_APPLY && pready[s] && pwdata[s][0]) begin
           stop_window[s] = 1;
           stop_run[s] = stalled ? 1 : 0;
           stop_max[s] = stop_run[s];
-          stop_reads[s] = g_sock[s].u_llc.reads_outstanding;
+          stop_reads[s] = g_sock[s].u_sock.g_llc.u_llc.reads_outstanding;
           flip_at[s] = -1;
           apply_at[s] = cycle;
         end
@@ -354,7 +354,7 @@
 
     // socket 3 stops its cores and leaves, then the others drop it from their members
     traffic_on[3] = 0;
-    while (g_sock[3].u_llc.reads_outstanding != 0 || g_sock[3].llc_req_valid) @(posedge clk);
+    while (g_sock[3].u_sock.g_llc.u_llc.reads_outstanding != 0 || g_sock[3].u_sock.llc_req_valid) @(posedge clk);
     apb_write(3, REG_LEAVE, 32'd1);
     poll(3, REG_STATUS, 32'h10, 32'h10, 400_000, "departed");
     change_all(4'h7, mode_value(1, 8'hff, 4'h7), 1, worst[4]);

@@ -38,26 +38,26 @@
         mon_first_reads[s] = 0;
       end else begin
         // llc port
-        if (g_sock[s].llc_snp_valid && g_sock[s].llc_snp_ready) begin
-          if (g_sock[s].llc_snp_opc == 2'd2) mon_binv[s]++;
+        if (g_sock[s].u_sock.llc_snp_valid && g_sock[s].u_sock.llc_snp_ready) begin
+          if (g_sock[s].u_sock.llc_snp_opc == 2'd2) mon_binv[s]++;
           else mon_llc_snoops[s]++;
         end
-        if (g_sock[s].llc_wb_valid && g_sock[s].llc_wb_ready && g_sock[s].llc_wb_opc)
+        if (g_sock[s].u_sock.llc_wb_valid && g_sock[s].u_sock.llc_wb_ready && g_sock[s].u_sock.llc_wb_opc)
           mon_wb_dirty[s]++;
 
         // serialization at this home: one snoop per socket of the set
-        if (g_sock[s].u_bridge.u_hom.hom_ser_valid) begin
+        if (g_sock[s].u_sock.u_bridge.u_hom.hom_ser_valid) begin
           logic [3:0] sset;
-          sset = g_sock[s].u_bridge.u_hom.hom_ser_sset;
+          sset = g_sock[s].u_sock.u_bridge.u_hom.hom_ser_sset;
           mon_home_snoops[s] += $countones(sset);
           for (int d = 0; d < SOCKS; d++) if (sset[d]) mon_snoops_to[d]++;
-          if (sset == 4'd0) mon_unsnooped[g_sock[s].u_bridge.u_hom.hom_ser_rsoc]++;
+          if (sset == 4'd0) mon_unsnooped[g_sock[s].u_sock.u_bridge.u_hom.hom_ser_rsoc]++;
         end
 
         // reads leaving this requester
-        if (g_sock[s].u_bridge.u_rqt.rqt_req_valid && g_sock[s].u_bridge.u_rqt.lnk_req_ready) begin
+        if (g_sock[s].u_sock.u_bridge.u_rqt.rqt_req_valid && g_sock[s].u_sock.u_bridge.u_rqt.lnk_req_ready) begin
           logic [79:0] msg;
-          msg = g_sock[s].u_bridge.u_rqt.rqt_req_msg;
+          msg = g_sock[s].u_sock.u_bridge.u_rqt.rqt_req_msg;
           if (msg[4:1] == 4'd0 || msg[4:1] == 4'd1) begin
             if (msg[68]) mon_replays[s]++;
             else mon_first_reads[s]++;

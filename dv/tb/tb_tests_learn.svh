@@ -14,9 +14,9 @@
       if (!sock_rst_n[s]) begin
         req_rid[s].delete();
         req_at[s].delete();
-      end else if (g_sock[s].u_bridge.u_rqt.rqt_req_valid && g_sock[s].u_bridge.u_rqt.lnk_req_ready) begin
+      end else if (g_sock[s].u_sock.u_bridge.u_rqt.rqt_req_valid && g_sock[s].u_sock.u_bridge.u_rqt.lnk_req_ready) begin
         logic [79:0] msg;
-        msg = g_sock[s].u_bridge.u_rqt.rqt_req_msg;
+        msg = g_sock[s].u_sock.u_bridge.u_rqt.rqt_req_msg;
         req_rid[s][msg[46:5]] = int'(msg[53:47]);
         req_at[s][msg[46:5]] = cycle;
       end

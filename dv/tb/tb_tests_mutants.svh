@@ -3,9 +3,9 @@
   longint cov_wb_meets_binv = 0;
 
   always @(posedge sock_clk[0]) begin
-    if (g_sock[0].llc_wb_valid && g_sock[0].llc_wb_ready && g_sock[0].llc_wb_opc &&
-        g_sock[0].llc_snp_rsp_valid && g_sock[0].llc_snp_rsp_ready &&
-        g_sock[0].llc_snp_rsp_tag[8] && g_sock[0].llc_snp_rsp_state == ST_M)
+    if (g_sock[0].u_sock.llc_wb_valid && g_sock[0].u_sock.llc_wb_ready && g_sock[0].u_sock.llc_wb_opc &&
+        g_sock[0].u_sock.llc_snp_rsp_valid && g_sock[0].u_sock.llc_snp_rsp_ready &&
+        g_sock[0].u_sock.llc_snp_rsp_tag[8] && g_sock[0].u_sock.llc_snp_rsp_state == ST_M)
       cov_wb_meets_binv++;
   end
 
@@ -233,9 +233,9 @@
 
   always @(posedge sock_clk[0]) begin
     if (wbq_watch) begin
-      if (|g_sock[0].u_bridge.u_snp.trk_wbq_wait && !g_sock[0].u_bridge.rqt_wbq_ready) wbq_parked_cycles++;
-      if (|g_sock[0].u_bridge.u_snp.trk_wbq_wait && g_sock[0].u_bridge.rqt_wbq_ready &&
-          !g_sock[0].u_bridge.snp_wbq_valid)
+      if (|g_sock[0].u_sock.u_bridge.u_snp.trk_wbq_wait && !g_sock[0].u_sock.u_bridge.rqt_wbq_ready) wbq_parked_cycles++;
+      if (|g_sock[0].u_sock.u_bridge.u_snp.trk_wbq_wait && g_sock[0].u_sock.u_bridge.rqt_wbq_ready &&
+          !g_sock[0].u_sock.u_bridge.snp_wbq_valid)
         wbq_idle++;
       else
         wbq_idle = 0;
@@ -265,14 +265,14 @@
       // reads of lines s0 does not hold, so s0 answers them without the llc. ready is forced at its
       // driver inside the requester, so the requester and the responder see the same stall.
       start = cycle;
-      force g_sock[0].u_bridge.u_rqt.rqt_wbq_ready = 1'b0;
+      force g_sock[0].u_sock.u_bridge.u_rqt.rqt_wbq_ready = 1'b0;
       for (int k = 0; k < 4; k++)
         for (int j = 1; j < 4; j++) begin
           reads.push_back(line_at(regions[k], 8 * j + r));
           push_read(1 + (j % 2), reads[$], (k + j) % 2);
         end
       wait_cycles(150 + 40 * r);
-      release g_sock[0].u_bridge.u_rqt.rqt_wbq_ready;
+      release g_sock[0].u_sock.u_bridge.u_rqt.rqt_wbq_ready;
 
       foreach (reads[i]) wait_filled(1 + ((i % 3 + 1) % 2), reads[i], start);
       drain($sformatf("round %0d", r));

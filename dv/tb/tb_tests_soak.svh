@@ -17,14 +17,14 @@
   soak_wb_t soak_wbs[SOCKS][$];
 
   always @(posedge clk) begin
-    if (g_sock[0].llc_wb_valid && g_sock[0].llc_wb_ready && g_sock[0].llc_wb_opc)
-      soak_wbs[0].push_back('{g_sock[0].llc_wb_addr, cycle});
-    if (g_sock[1].llc_wb_valid && g_sock[1].llc_wb_ready && g_sock[1].llc_wb_opc)
-      soak_wbs[1].push_back('{g_sock[1].llc_wb_addr, cycle});
-    if (g_sock[2].llc_wb_valid && g_sock[2].llc_wb_ready && g_sock[2].llc_wb_opc)
-      soak_wbs[2].push_back('{g_sock[2].llc_wb_addr, cycle});
-    if (g_sock[3].llc_wb_valid && g_sock[3].llc_wb_ready && g_sock[3].llc_wb_opc)
-      soak_wbs[3].push_back('{g_sock[3].llc_wb_addr, cycle});
+    if (g_sock[0].u_sock.llc_wb_valid && g_sock[0].u_sock.llc_wb_ready && g_sock[0].u_sock.llc_wb_opc)
+      soak_wbs[0].push_back('{g_sock[0].u_sock.llc_wb_addr, cycle});
+    if (g_sock[1].u_sock.llc_wb_valid && g_sock[1].u_sock.llc_wb_ready && g_sock[1].u_sock.llc_wb_opc)
+      soak_wbs[1].push_back('{g_sock[1].u_sock.llc_wb_addr, cycle});
+    if (g_sock[2].u_sock.llc_wb_valid && g_sock[2].u_sock.llc_wb_ready && g_sock[2].u_sock.llc_wb_opc)
+      soak_wbs[2].push_back('{g_sock[2].u_sock.llc_wb_addr, cycle});
+    if (g_sock[3].u_sock.llc_wb_valid && g_sock[3].u_sock.llc_wb_ready && g_sock[3].u_sock.llc_wb_opc)
+      soak_wbs[3].push_back('{g_sock[3].u_sock.llc_wb_addr, cycle});
   end
 
   // sweep results that met a pinned entry, all sets and the conflict set
@@ -33,9 +33,9 @@
   logic [9:0] soak_conflict_set = '1;
 
 `define AEG_SOAK_SWEEP(S) \
-    if (g_sock[S].u_bridge.rfa_res_valid && g_sock[S].u_bridge.rfa_res_swp_pinned) begin \
+    if (g_sock[S].u_sock.u_bridge.rfa_res_valid && g_sock[S].u_sock.u_bridge.rfa_res_swp_pinned) begin \
       soak_swp_pinned++; \
-      if (g_sock[S].u_bridge.rfa_res_addr[15:6] == soak_conflict_set) soak_swp_pinned_conflict++; \
+      if (g_sock[S].u_sock.u_bridge.rfa_res_addr[15:6] == soak_conflict_set) soak_swp_pinned_conflict++; \
     end
 
   always @(posedge clk) begin

@@ -149,10 +149,10 @@
   longint fills_at[SOCKS] = '{default: 0};
 
   always @(posedge clk) begin
-    if (g_sock[0].llc_rsp_valid && g_sock[0].llc_rsp_ready) fills_at[0]++;
-    if (g_sock[1].llc_rsp_valid && g_sock[1].llc_rsp_ready) fills_at[1]++;
-    if (g_sock[2].llc_rsp_valid && g_sock[2].llc_rsp_ready) fills_at[2]++;
-    if (g_sock[3].llc_rsp_valid && g_sock[3].llc_rsp_ready) fills_at[3]++;
+    if (g_sock[0].u_sock.llc_rsp_valid && g_sock[0].u_sock.llc_rsp_ready) fills_at[0]++;
+    if (g_sock[1].u_sock.llc_rsp_valid && g_sock[1].u_sock.llc_rsp_ready) fills_at[1]++;
+    if (g_sock[2].u_sock.llc_rsp_valid && g_sock[2].u_sock.llc_rsp_ready) fills_at[2]++;
+    if (g_sock[3].u_sock.llc_rsp_valid && g_sock[3].u_sock.llc_rsp_ready) fills_at[3]++;
   end
 
   // setup after a test's own reset
@@ -589,21 +589,21 @@
       home_reads_open = 0;
     end else begin
       logic [79:0] msg;
-      if (g_sock[0].u_bridge.u_hom.hom_ser_valid) home_reads_open++;
-      msg = g_sock[0].u_bridge.u_hom.hom_rsp_msg;
-      if (g_sock[0].u_bridge.u_hom.hom_rsp_valid && g_sock[0].u_bridge.u_hom.lnk_hom_rsp_ready &&
+      if (g_sock[0].u_sock.u_bridge.u_hom.hom_ser_valid) home_reads_open++;
+      msg = g_sock[0].u_sock.u_bridge.u_hom.hom_rsp_msg;
+      if (g_sock[0].u_sock.u_bridge.u_hom.hom_rsp_valid && g_sock[0].u_sock.u_bridge.u_hom.lnk_hom_rsp_ready &&
           msg[0] && msg[4:1] == OPC_COMP_DATA)
         home_reads_open--;
 
       if (local_watch) begin
-        msg = g_sock[0].u_bridge.u_rqt.rqt_req_msg;
-        if (g_sock[0].u_bridge.u_rqt.rqt_req_valid && msg[46:5] == watched_line) begin
+        msg = g_sock[0].u_sock.u_bridge.u_rqt.rqt_req_msg;
+        if (g_sock[0].u_sock.u_bridge.u_rqt.rqt_req_valid && msg[46:5] == watched_line) begin
           if (local_offer_cycle < 0) begin
             local_offer_cycle = cycle;
             open_at_offer = home_reads_open;
             open_lowest = home_reads_open;
           end
-          if (g_sock[0].u_bridge.u_rqt.lnk_req_ready && local_take_cycle < 0) local_take_cycle = cycle;
+          if (g_sock[0].u_sock.u_bridge.u_rqt.lnk_req_ready && local_take_cycle < 0) local_take_cycle = cycle;
         end
       end
       if (trackers_watch && local_offer_cycle >= 0 && home_reads_open < open_lowest)
@@ -720,27 +720,27 @@
   longint last_snp_rsp_at[SOCKS] = '{default: -1};
 
   always @(posedge clk) begin
-    if (g_sock[0].llc_snp_rsp_valid && g_sock[0].llc_snp_rsp_ready) last_snp_rsp_at[0] = cycle;
-    if (g_sock[1].llc_snp_rsp_valid && g_sock[1].llc_snp_rsp_ready) last_snp_rsp_at[1] = cycle;
-    if (g_sock[2].llc_snp_rsp_valid && g_sock[2].llc_snp_rsp_ready) last_snp_rsp_at[2] = cycle;
-    if (g_sock[3].llc_snp_rsp_valid && g_sock[3].llc_snp_rsp_ready) last_snp_rsp_at[3] = cycle;
+    if (g_sock[0].u_sock.llc_snp_rsp_valid && g_sock[0].u_sock.llc_snp_rsp_ready) last_snp_rsp_at[0] = cycle;
+    if (g_sock[1].u_sock.llc_snp_rsp_valid && g_sock[1].u_sock.llc_snp_rsp_ready) last_snp_rsp_at[1] = cycle;
+    if (g_sock[2].u_sock.llc_snp_rsp_valid && g_sock[2].u_sock.llc_snp_rsp_ready) last_snp_rsp_at[2] = cycle;
+    if (g_sock[3].u_sock.llc_snp_rsp_valid && g_sock[3].u_sock.llc_snp_rsp_ready) last_snp_rsp_at[3] = cycle;
   end
 
   function automatic int llc_snoops_open(int s);
     case (s)
-      0: return g_sock[0].u_llc.snoops_pending + g_sock[0].llc_snp_rsp_valid + g_sock[0].llc_snp_valid;
-      1: return g_sock[1].u_llc.snoops_pending + g_sock[1].llc_snp_rsp_valid + g_sock[1].llc_snp_valid;
-      2: return g_sock[2].u_llc.snoops_pending + g_sock[2].llc_snp_rsp_valid + g_sock[2].llc_snp_valid;
-      default: return g_sock[3].u_llc.snoops_pending + g_sock[3].llc_snp_rsp_valid + g_sock[3].llc_snp_valid;
+      0: return g_sock[0].u_sock.g_llc.u_llc.snoops_pending + g_sock[0].u_sock.llc_snp_rsp_valid + g_sock[0].u_sock.llc_snp_valid;
+      1: return g_sock[1].u_sock.g_llc.u_llc.snoops_pending + g_sock[1].u_sock.llc_snp_rsp_valid + g_sock[1].u_sock.llc_snp_valid;
+      2: return g_sock[2].u_sock.g_llc.u_llc.snoops_pending + g_sock[2].u_sock.llc_snp_rsp_valid + g_sock[2].u_sock.llc_snp_valid;
+      default: return g_sock[3].u_sock.g_llc.u_llc.snoops_pending + g_sock[3].u_sock.llc_snp_rsp_valid + g_sock[3].u_sock.llc_snp_valid;
     endcase
   endfunction
 
   function automatic int llc_busy_lines(int s);
     case (s)
-      0: return g_sock[0].u_llc.reads_outstanding + g_sock[0].u_llc.victims_pending;
-      1: return g_sock[1].u_llc.reads_outstanding + g_sock[1].u_llc.victims_pending;
-      2: return g_sock[2].u_llc.reads_outstanding + g_sock[2].u_llc.victims_pending;
-      default: return g_sock[3].u_llc.reads_outstanding + g_sock[3].u_llc.victims_pending;
+      0: return g_sock[0].u_sock.g_llc.u_llc.reads_outstanding + g_sock[0].u_sock.g_llc.u_llc.victims_pending;
+      1: return g_sock[1].u_sock.g_llc.u_llc.reads_outstanding + g_sock[1].u_sock.g_llc.u_llc.victims_pending;
+      2: return g_sock[2].u_sock.g_llc.u_llc.reads_outstanding + g_sock[2].u_sock.g_llc.u_llc.victims_pending;
+      default: return g_sock[3].u_sock.g_llc.u_llc.reads_outstanding + g_sock[3].u_sock.g_llc.u_llc.victims_pending;
     endcase
   endfunction
 
@@ -748,10 +748,10 @@
   bit departed_watch[SOCKS] = '{default: 0};
 
   always @(posedge clk) begin
-    if (departed_watch[0] && g_sock[0].llc_snp_valid) error("s0 llc snoop sent while DEPARTED is set");
-    if (departed_watch[1] && g_sock[1].llc_snp_valid) error("s1 llc snoop sent while DEPARTED is set");
-    if (departed_watch[2] && g_sock[2].llc_snp_valid) error("s2 llc snoop sent while DEPARTED is set");
-    if (departed_watch[3] && g_sock[3].llc_snp_valid) error("s3 llc snoop sent while DEPARTED is set");
+    if (departed_watch[0] && g_sock[0].u_sock.llc_snp_valid) error("s0 llc snoop sent while DEPARTED is set");
+    if (departed_watch[1] && g_sock[1].u_sock.llc_snp_valid) error("s1 llc snoop sent while DEPARTED is set");
+    if (departed_watch[2] && g_sock[2].u_sock.llc_snp_valid) error("s2 llc snoop sent while DEPARTED is set");
+    if (departed_watch[3] && g_sock[3].u_sock.llc_snp_valid) error("s3 llc snoop sent while DEPARTED is set");
   end
 
   // write LEAVE and poll STATUS until DEPARTED; at that read the llc must hold nothing and
@@ -848,18 +848,18 @@
   longint reqs_at[SOCKS] = '{default: 0};
 
   always @(posedge clk) begin
-    if (g_sock[0].llc_req_valid && g_sock[0].llc_req_ready) reqs_at[0]++;
-    if (g_sock[1].llc_req_valid && g_sock[1].llc_req_ready) reqs_at[1]++;
-    if (g_sock[2].llc_req_valid && g_sock[2].llc_req_ready) reqs_at[2]++;
-    if (g_sock[3].llc_req_valid && g_sock[3].llc_req_ready) reqs_at[3]++;
+    if (g_sock[0].u_sock.llc_req_valid && g_sock[0].u_sock.llc_req_ready) reqs_at[0]++;
+    if (g_sock[1].u_sock.llc_req_valid && g_sock[1].u_sock.llc_req_ready) reqs_at[1]++;
+    if (g_sock[2].u_sock.llc_req_valid && g_sock[2].u_sock.llc_req_ready) reqs_at[2]++;
+    if (g_sock[3].u_sock.llc_req_valid && g_sock[3].u_sock.llc_req_ready) reqs_at[3]++;
   end
 
   function automatic bit llc_req_presented(int s);
     case (s)
-      0: return g_sock[0].llc_req_valid;
-      1: return g_sock[1].llc_req_valid;
-      2: return g_sock[2].llc_req_valid;
-      default: return g_sock[3].llc_req_valid;
+      0: return g_sock[0].u_sock.llc_req_valid;
+      1: return g_sock[1].u_sock.llc_req_valid;
+      2: return g_sock[2].u_sock.llc_req_valid;
+      default: return g_sock[3].u_sock.llc_req_valid;
     endcase
   endfunction
 

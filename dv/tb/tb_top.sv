@@ -67,41 +67,6 @@ module tb_top;
   bit probe_armed = 0;
 
   for (genvar s = 0; s < SOCKS; s++) begin : g_sock
-    logic llc_req_valid;
-    wire llc_req_ready;
-    logic llc_req_opc;
-    logic [41:0] llc_req_addr;
-    logic llc_wb_valid;
-    wire llc_wb_ready;
-    logic llc_wb_opc;
-    logic [41:0] llc_wb_addr;
-    logic [511:0] llc_wb_data;
-    wire llc_rsp_valid;
-    logic llc_rsp_ready;
-    wire [41:0] llc_rsp_addr;
-    wire [1:0] llc_rsp_state;
-    wire [511:0] llc_rsp_data;
-    wire llc_snp_valid;
-    logic llc_snp_ready;
-    wire [1:0] llc_snp_opc;
-    wire [41:0] llc_snp_addr;
-    wire [8:0] llc_snp_tag;
-    logic llc_snp_rsp_valid;
-    wire llc_snp_rsp_ready;
-    logic [8:0] llc_snp_rsp_tag;
-    logic [1:0] llc_snp_rsp_state;
-    logic [511:0] llc_snp_rsp_data;
-    wire mem_req_valid;
-    logic mem_req_ready;
-    wire mem_req_write;
-    wire [41:0] mem_req_addr;
-    wire [5:0] mem_req_tag;
-    wire [511:0] mem_req_data;
-    logic mem_rsp_valid;
-    wire mem_rsp_ready;
-    logic [5:0] mem_rsp_tag;
-    logic mem_rsp_write;
-    logic [511:0] mem_rsp_data;
     wire [2:0] lnk_tx_valid;
     wire [767:0] lnk_tx_flit;
     wire [2:0] lnk_rx_ready;
@@ -115,46 +80,12 @@ module tb_top;
       assign link_rx_ready[s][k] = lnk_rx_ready[k];
     end
 
-    aeg_top u_bridge (
+    aeg_tb_sock #(
+        .SOCK(s)
+    ) u_sock (
         .clk(sock_clk[s]),
         .rst_n(sock_rst_n[s]),
-        .socket_id(2'(s)),
         .socket_present(4'((1 << sock_count) - 1)),
-        .llc_req_valid(llc_req_valid),
-        .llc_req_ready(llc_req_ready),
-        .llc_req_opc(llc_req_opc),
-        .llc_req_addr(llc_req_addr),
-        .llc_wb_valid(llc_wb_valid),
-        .llc_wb_ready(llc_wb_ready),
-        .llc_wb_opc(llc_wb_opc),
-        .llc_wb_addr(llc_wb_addr),
-        .llc_wb_data(llc_wb_data),
-        .llc_rsp_valid(llc_rsp_valid),
-        .llc_rsp_ready(llc_rsp_ready),
-        .llc_rsp_addr(llc_rsp_addr),
-        .llc_rsp_state(llc_rsp_state),
-        .llc_rsp_data(llc_rsp_data),
-        .llc_snp_valid(llc_snp_valid),
-        .llc_snp_ready(llc_snp_ready),
-        .llc_snp_opc(llc_snp_opc),
-        .llc_snp_addr(llc_snp_addr),
-        .llc_snp_tag(llc_snp_tag),
-        .llc_snp_rsp_valid(llc_snp_rsp_valid),
-        .llc_snp_rsp_ready(llc_snp_rsp_ready),
-        .llc_snp_rsp_tag(llc_snp_rsp_tag),
-        .llc_snp_rsp_state(llc_snp_rsp_state),
-        .llc_snp_rsp_data(llc_snp_rsp_data),
-        .mem_req_valid(mem_req_valid),
-        .mem_req_ready(mem_req_ready),
-        .mem_req_write(mem_req_write),
-        .mem_req_addr(mem_req_addr),
-        .mem_req_tag(mem_req_tag),
-        .mem_req_data(mem_req_data),
-        .mem_rsp_valid(mem_rsp_valid),
-        .mem_rsp_ready(mem_rsp_ready),
-        .mem_rsp_tag(mem_rsp_tag),
-        .mem_rsp_write(mem_rsp_write),
-        .mem_rsp_data(mem_rsp_data),
         .lnk_tx_valid(lnk_tx_valid),
         .lnk_tx_ready({link_tx_ready[s][2], link_tx_ready[s][1], link_tx_ready[s][0]}),
         .lnk_tx_flit(lnk_tx_flit),
@@ -167,66 +98,12 @@ module tb_top;
         .paddr(paddr[s]),
         .pwdata(pwdata[s]),
         .pstrb(pstrb[s]),
-        .pprot(3'd0),
         .pready(pready[s]),
         .prdata(prdata[s]),
         .pslverr(pslverr[s]),
-        .irq(irq[s])
+        .irq(irq[s]),
+        .busy(sock_busy[s])
     );
-
-    aeg_tb_llc #(
-        .SOCK(s)
-    ) u_llc (
-        .clk(sock_clk[s]),
-        .rst_n(sock_rst_n[s]),
-        .llc_req_valid(llc_req_valid),
-        .llc_req_ready(llc_req_ready),
-        .llc_req_opc(llc_req_opc),
-        .llc_req_addr(llc_req_addr),
-        .llc_wb_valid(llc_wb_valid),
-        .llc_wb_ready(llc_wb_ready),
-        .llc_wb_opc(llc_wb_opc),
-        .llc_wb_addr(llc_wb_addr),
-        .llc_wb_data(llc_wb_data),
-        .llc_rsp_valid(llc_rsp_valid),
-        .llc_rsp_ready(llc_rsp_ready),
-        .llc_rsp_addr(llc_rsp_addr),
-        .llc_rsp_state(llc_rsp_state),
-        .llc_rsp_data(llc_rsp_data),
-        .llc_snp_valid(llc_snp_valid),
-        .llc_snp_ready(llc_snp_ready),
-        .llc_snp_opc(llc_snp_opc),
-        .llc_snp_addr(llc_snp_addr),
-        .llc_snp_tag(llc_snp_tag),
-        .llc_snp_rsp_valid(llc_snp_rsp_valid),
-        .llc_snp_rsp_ready(llc_snp_rsp_ready),
-        .llc_snp_rsp_tag(llc_snp_rsp_tag),
-        .llc_snp_rsp_state(llc_snp_rsp_state),
-        .llc_snp_rsp_data(llc_snp_rsp_data)
-    );
-
-    aeg_tb_mem #(
-        .SOCK(s)
-    ) u_mem (
-        .clk(sock_clk[s]),
-        .rst_n(sock_rst_n[s]),
-        .mem_req_valid(mem_req_valid),
-        .mem_req_ready(mem_req_ready),
-        .mem_req_write(mem_req_write),
-        .mem_req_addr(mem_req_addr),
-        .mem_req_tag(mem_req_tag),
-        .mem_req_data(mem_req_data),
-        .mem_rsp_valid(mem_rsp_valid),
-        .mem_rsp_ready(mem_rsp_ready),
-        .mem_rsp_tag(mem_rsp_tag),
-        .mem_rsp_write(mem_rsp_write),
-        .mem_rsp_data(mem_rsp_data)
-    );
-
-    assign sock_busy[s] = u_llc.reads_outstanding != 0 || u_llc.victims_pending != 0 ||
-        u_llc.snoops_pending != 0 || u_mem.pending_count != 0 || llc_req_valid || llc_wb_valid ||
-        llc_rsp_valid || llc_snp_valid || llc_snp_rsp_valid || mem_req_valid || mem_rsp_valid ||
-        |lnk_tx_valid;
   end
 
   // link models between every pair, port k naming the k-th other socket
@@ -270,11 +147,11 @@ module tb_top;
   // latency probe
   always @(posedge sock_clk[0]) begin
     if (probe_armed && rst_n) begin
-      if (probe_accept_cycle < 0 && g_sock[0].llc_req_valid && g_sock[0].llc_req_ready)
+      if (probe_accept_cycle < 0 && g_sock[0].u_sock.llc_req_valid && g_sock[0].u_sock.llc_req_ready)
         probe_accept_cycle = cycle;
-      if (probe_accept_cycle >= 0 && probe_mem_cycle < 0 && g_sock[0].mem_req_valid) begin
+      if (probe_accept_cycle >= 0 && probe_mem_cycle < 0 && g_sock[0].u_sock.mem_req_valid) begin
         probe_mem_cycle = cycle;
-        probe_mem_addr = g_sock[0].mem_req_addr;
+        probe_mem_addr = g_sock[0].u_sock.mem_req_addr;
       end
     end
   end
@@ -297,9 +174,9 @@ module tb_top;
 
   // model access by socket number
 `define AEG_TB_ROW(S, B) \
-  {g_sock[S].u_bridge.u_rfa.g_bank[B].u_ram.g_macro[2].u_macro.mem[set], \
-   g_sock[S].u_bridge.u_rfa.g_bank[B].u_ram.g_macro[1].u_macro.mem[set], \
-   g_sock[S].u_bridge.u_rfa.g_bank[B].u_ram.g_macro[0].u_macro.mem[set]}
+  {g_sock[S].u_sock.u_bridge.u_rfa.g_bank[B].u_ram.g_macro[2].u_macro.mem[set], \
+   g_sock[S].u_sock.u_bridge.u_rfa.g_bank[B].u_ram.g_macro[1].u_macro.mem[set], \
+   g_sock[S].u_sock.u_bridge.u_rfa.g_bank[B].u_ram.g_macro[0].u_macro.mem[set]}
 
   function automatic logic [767:0] row_of(int s, int bank, int set);
     case (4 * s + bank)
@@ -327,9 +204,9 @@ module tb_top;
   // back-invalidation slots, as valid, region and presence per slot
 `define AEG_TB_SLOT(S) \
   begin \
-    valid = g_sock[S].u_bridge.u_biv.slot_valid_q[i]; \
-    region = g_sock[S].u_bridge.u_biv.slot_region_q[i]; \
-    pres = g_sock[S].u_bridge.u_biv.slot_pres_q[i]; \
+    valid = g_sock[S].u_sock.u_bridge.u_biv.slot_valid_q[i]; \
+    region = g_sock[S].u_sock.u_bridge.u_biv.slot_region_q[i]; \
+    pres = g_sock[S].u_sock.u_bridge.u_biv.slot_pres_q[i]; \
   end
 
   function automatic void slot_read(int s, int i, output bit valid, output region_t region,
@@ -544,15 +421,15 @@ module tb_top;
                  link_tx_ready[s][k], link_busy[s][k]);
     end
     $display("s0 reads=%0d victims=%0d snoops=%0d mem=%0d req=%0d wb=%0d rsp=%0d snp=%0d snp_rsp=%0d mem_req=%0d mem_rsp=%0d",
-             g_sock[0].u_llc.reads_outstanding, g_sock[0].u_llc.victims_pending,
-             g_sock[0].u_llc.snoops_pending, g_sock[0].u_mem.pending_count, g_sock[0].llc_req_valid,
-             g_sock[0].llc_wb_valid, g_sock[0].llc_rsp_valid, g_sock[0].llc_snp_valid,
-             g_sock[0].llc_snp_rsp_valid, g_sock[0].mem_req_valid, g_sock[0].mem_rsp_valid);
+             g_sock[0].u_sock.g_llc.u_llc.reads_outstanding, g_sock[0].u_sock.g_llc.u_llc.victims_pending,
+             g_sock[0].u_sock.g_llc.u_llc.snoops_pending, g_sock[0].u_sock.u_mem.pending_count, g_sock[0].u_sock.llc_req_valid,
+             g_sock[0].u_sock.llc_wb_valid, g_sock[0].u_sock.llc_rsp_valid, g_sock[0].u_sock.llc_snp_valid,
+             g_sock[0].u_sock.llc_snp_rsp_valid, g_sock[0].u_sock.mem_req_valid, g_sock[0].u_sock.mem_rsp_valid);
     $display("s1 reads=%0d victims=%0d snoops=%0d mem=%0d req=%0d wb=%0d rsp=%0d snp=%0d snp_rsp=%0d mem_req=%0d mem_rsp=%0d",
-             g_sock[1].u_llc.reads_outstanding, g_sock[1].u_llc.victims_pending,
-             g_sock[1].u_llc.snoops_pending, g_sock[1].u_mem.pending_count, g_sock[1].llc_req_valid,
-             g_sock[1].llc_wb_valid, g_sock[1].llc_rsp_valid, g_sock[1].llc_snp_valid,
-             g_sock[1].llc_snp_rsp_valid, g_sock[1].mem_req_valid, g_sock[1].mem_rsp_valid);
+             g_sock[1].u_sock.g_llc.u_llc.reads_outstanding, g_sock[1].u_sock.g_llc.u_llc.victims_pending,
+             g_sock[1].u_sock.g_llc.u_llc.snoops_pending, g_sock[1].u_sock.u_mem.pending_count, g_sock[1].u_sock.llc_req_valid,
+             g_sock[1].u_sock.llc_wb_valid, g_sock[1].u_sock.llc_rsp_valid, g_sock[1].u_sock.llc_snp_valid,
+             g_sock[1].u_sock.llc_snp_rsp_valid, g_sock[1].u_sock.mem_req_valid, g_sock[1].u_sock.mem_rsp_valid);
   endfunction
 
   // address helpers, region r being homed at HOME.MAP[r[1:0]]
@@ -846,7 +723,7 @@ module tb_top;
     if (!rst_n) begin
       reset_cycle = cycle;
       ready_cycle = -1;
-    end else if (ready_cycle < 0 && g_sock[0].llc_req_ready) begin
+    end else if (ready_cycle < 0 && g_sock[0].u_sock.llc_req_ready) begin
       ready_cycle = cycle;
     end
   end
