@@ -85,12 +85,15 @@ package aeg_ref_pkg;
   int lnk_lat_max = 40;
   int lnk_stall_pct = 3;
   int lnk_stall_max = 12;
+  longint snoops_to[MAX_SOCKS] = '{default: 0};
 
   // stimulus
   cmd_t cmd_q[MAX_SOCKS][$];
   line_t pool_own[MAX_SOCKS][$];
   line_t pool_all[$];
   line_t pool_conflict[$];
+  line_t pool_hot[$];
+  int hot_pct = 0;
   bit random_on[MAX_SOCKS] = '{default: 0};
   int random_left[MAX_SOCKS] = '{default: 0};
 
@@ -174,6 +177,13 @@ package aeg_ref_pkg;
   longint cov_rsp_reordered = 0;
   longint upgrades = 0;
   longint cov_upgrade_snooped = 0;
+
+  // port-visible counts of the random race knobs
+  int active_ways = 8;
+  longint cnt_set_back_to_back = 0;
+  longint cnt_read_full_set = 0;
+  longint cnt_read_binv_region = 0;
+  longint cnt_wb_refused = 0;
 
   // own generator, so every run of one seed is the same
   longint unsigned rng_state = 64'h2545f4914f6cdd1d;

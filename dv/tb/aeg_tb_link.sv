@@ -5,6 +5,7 @@ module aeg_tb_link #(
     input logic clk,
     input logic rst_n,
     input logic active,
+    input logic hold,
 
     input logic tx_valid,
     output logic tx_ready,
@@ -54,7 +55,10 @@ module aeg_tb_link #(
       slot = flit[2+80*k+:80];
       if (!slot[0]) continue;
       case (slot[4:1])
-        4'd3, 4'd4: snoop_msgs++;
+        4'd3, 4'd4: begin
+          snoop_msgs++;
+          snoops_to[DST]++;
+        end
         4'd9, 4'd11: data_flits += 2;
         4'd10: begin
           data_flits += 2;
@@ -119,8 +123,11 @@ module aeg_tb_link #(
         inject_q.push_back(flit);
       end
 
+      // a held link delivers nothing past the end of a message, so its flits arrive in a burst later
       if (!rx_valid || rx_ready) begin
-        if (inject_q.size() != 0 && rx_data_left == 0) begin
+        if (hold && rx_data_left == 0) begin
+          rx_valid <= 1'b0;
+        end else if (inject_q.size() != 0 && rx_data_left == 0) begin
           rx_valid <= 1'b1;
           rx_flit <= inject_q.pop_front();
           injected++;

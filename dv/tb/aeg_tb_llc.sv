@@ -85,11 +85,34 @@ module aeg_tb_llc #(
   endfunction
 
   function automatic line_t pool_line();
+    if (pool_hot.size() != 0 && chance(hot_pct)) return pool_hot[rnd() % pool_hot.size()];
     if (pool_conflict.size() != 0 && chance(conflict_pct))
       return pool_conflict[rnd() % pool_conflict.size()];
     if (pool_own[SOCK].size() != 0 && (pool_all.size() == 0 || chance(own_pool_pct)))
       return pool_own[SOCK][rnd() % pool_own[SOCK].size()];
     return pool_all[rnd() % pool_all.size()];
+  endfunction
+
+  // reads of one filter set accepted in consecutive cycles, reads of a set whose active ways
+  // other reads may all pin, and reads of a region under BackInv
+  longint last_req_cycle = -10;
+  line_t last_req_addr;
+
+  function automatic void count_read(line_t addr);
+    bit regions[region_t];
+    if (cycle - last_req_cycle <= 1 && last_req_addr[15:6] == addr[15:6] &&
+        region_of(last_req_addr) != region_of(addr))
+      cnt_set_back_to_back++;
+    last_req_cycle = cycle;
+    last_req_addr = addr;
+    foreach (read_out[a])
+      if (a != addr && a[15:6] == addr[15:6] && region_of(a) != region_of(addr)) regions[region_of(a)] = 1;
+    if (regions.num() >= active_ways) cnt_read_full_set++;
+    foreach (snoops[i])
+      if (snoops[i].opc == BACK_INV && region_of(snoops[i].addr) == region_of(addr)) begin
+        cnt_read_binv_region++;
+        break;
+      end
   endfunction
 
   // directed commands, in order
@@ -265,6 +288,7 @@ module aeg_tb_llc #(
       req_free = !llc_req_valid || llc_req_ready;
       if (llc_req_valid && llc_req_ready) begin
         if (trace) $display("%0d s%0d llc_req own=%0d line=%h", cycle, SOCK, llc_req_opc, llc_req_addr);
+        count_read(llc_req_addr);
         llc_req_valid <= 1'b0;
         reads_issued++;
         log_event(EV_LLC_REQ, SOCK, -1, llc_req_addr, llc_req_opc, 4'd0);
@@ -339,6 +363,7 @@ module aeg_tb_llc #(
 
       // a presented eviction holds back snoop answers for its line
       wb_blocked = llc_wb_valid && !llc_wb_ready;
+      if (wb_blocked) cnt_wb_refused++;
 
       // channel readiness
       llc_rsp_ready <= chance(rsp_ready_pct);

@@ -225,64 +225,136 @@
     if (waited == 0) error("no read was still waiting when the snoop of its region passed");
   endtask
 
-  // writeback searches held back by snp_wbq back-pressure. the parking register takes over a held search one cycle after the tracker starts to wait, so
-  // the port may stay idle for that one cycle
-  bit wbq_watch = 0;
-  int wbq_idle = 0;
-  longint wbq_parked_cycles = 0;
-
-  always @(posedge sock_clk[0]) begin
-    if (wbq_watch) begin
-      if (|g_sock[0].u_sock.u_bridge.u_snp.trk_wbq_wait && !g_sock[0].u_sock.u_bridge.rqt_wbq_ready) wbq_parked_cycles++;
-      if (|g_sock[0].u_sock.u_bridge.u_snp.trk_wbq_wait && g_sock[0].u_sock.u_bridge.rqt_wbq_ready &&
-          !g_sock[0].u_sock.u_bridge.snp_wbq_valid)
-        wbq_idle++;
-      else
-        wbq_idle = 0;
-      if (wbq_idle > 1) begin
-        error("a held writeback search was not issued while snp_wbq was ready and idle");
-        finish_test("");
-      end
-    end
-  end
-
+  // snoops that need no llc snoop reach A in a burst, together with the WbGo of its writebacks,
+  // so its writeback searches queue behind each other; every read must still fill
   task automatic test_search_backpressure();
-    setup_system(3);
+    longint burst_snoops;
+    setup_system(4);
     ev_on = 1;
     steady_links(20);
     snp_delay_max = 0;
-    wbq_watch = 1;
+    wb_present_pct = 100;
+    llc_capacity = 1024;
+    burst_snoops = 0;
     for (int r = 0; r < 4; r++) begin
-      region_t regions[4];
+      region_t regions[12];
+      line_t dirty[$];
       line_t reads[$];
+      int readers[$];
       longint start;
-      for (int k = 0; k < 4; k++) begin
-        regions[k] = region_at(1, 320 + 4 * r + k);
-        read_line(0, line_at(regions[k], 0), 0);
+      longint snoops_before;
+      for (int k = 0; k < 12; k++) begin
+        regions[k] = region_at(1 + k % 3, 320 + 12 * r + k);
+        push_read(0, line_at(regions[k], 0), 0);
+      end
+      for (int k = 0; k < 24; k++) begin
+        dirty.push_back(line_at(region_at(1 + k % 3, 520 + 8 * r + k / 3), k % 3));
+        push_read(0, dirty[$], 1);
+      end
+      foreach (dirty[i]) begin
+        wait_filled_any(0, dirty[i]);
+        store_line(0, dirty[i]);
       end
       drain($sformatf("learn %0d", r));
 
-      // reads of lines s0 does not hold, so s0 answers them without the llc. ready is forced at its
-      // driver inside the requester, so the requester and the responder see the same stall.
+      // everything bound for A waits on the links, then arrives at once
       start = cycle;
-      force g_sock[0].u_sock.u_bridge.u_rqt.rqt_wbq_ready = 1'b0;
-      for (int k = 0; k < 4; k++)
+      snoops_before = snoops_to[0];
+      for (int s = 1; s < 4; s++) link_hold[s][0] = 1;
+      foreach (dirty[i]) cmd_q[0].push_back('{CMD_EVICT, dirty[i]});
+      for (int k = 0; k < 12; k++)
         for (int j = 1; j < 4; j++) begin
           reads.push_back(line_at(regions[k], 8 * j + r));
-          push_read(1 + (j % 2), reads[$], (k + j) % 2);
+          readers.push_back(1 + (k + j) % 3);
+          push_read(readers[$], reads[$], (k + j) % 2);
         end
-      wait_cycles(150 + 40 * r);
-      release g_sock[0].u_sock.u_bridge.u_rqt.rqt_wbq_ready;
+      wait_cycles(200 + 40 * r);
+      burst_snoops += snoops_to[0] - snoops_before;
+      for (int s = 1; s < 4; s++) link_hold[s][0] = 0;
 
-      foreach (reads[i]) wait_filled(1 + ((i % 3 + 1) % 2), reads[i], start);
+      foreach (reads[i]) wait_filled(readers[i], reads[i], start);
       drain($sformatf("round %0d", r));
       check_memory(1);
     end
-    wbq_watch = 0;
     flush_all();
     check_memory(0);
-    test_counts = $sformatf("searches_held_cycles=%0d ", wbq_parked_cycles);
-    if (wbq_parked_cycles == 0) error("no writeback search was held back");
+    test_counts = $sformatf("burst_snoops=%0d ", burst_snoops);
+    if (burst_snoops == 0) error("no snoop was held on a link into A");
+  endtask
+
+  // with one active way, a read that waits behind the writeback of its line has not looked up and
+  // pins nothing, so a miss of the set that holds its tracker's previous read takes the way at once
+  task automatic test_wait_pins_nothing();
+    int late;
+    int worst;
+    setup_system(2);
+    ev_on = 1;
+    llc_capacity = 1024;
+    snp_delay_max = 0;
+
+    // random traffic first, so no tracker holds what reset left in it
+    build_pools(2);
+    random_phase(2, 300, "traffic");
+    llc_capacity = 1024;
+    steady_links(20);
+    for (int t = 0; t < 6; t++) begin
+      read_line(0, line_at(region_at(1, 841 + 2 * t), 5), 1, GRANT_E);
+      store_line(0, line_at(region_at(1, 841 + 2 * t), 5));
+    end
+    drain("dirty lines");
+    apply_all(2, 8'h01, 1, 1);
+    late = 0;
+    worst = 0;
+    for (int t = 0; t < 6; t++) begin
+      region_t base;
+      line_t y;
+      line_t fresh;
+      longint start;
+      ev_t taken;
+      ev_t sent;
+      base = region_at(0, 840 + 2 * t);
+      y = line_at(region_at(1, 841 + 2 * t), 5);
+      fresh = line_at(base + 36'(100 << 10), 1);
+      steady_links(20);
+
+      // every read tracker of A takes part, each one last looking up the one way of this set
+      start = cycle;
+      for (int k = 0; k < 100; k++) push_read(0, line_at(base + 36'(k << 10), k % 64), 0);
+      for (int k = 0; k < 100; k++) wait_filled(0, line_at(base + 36'(k << 10), k % 64), start);
+      drain("set warmup");
+
+      // the read of y waits for its writeback over slow links, then a miss needs the way
+      steady_links(200);
+      start = cycle;
+      cmd_q[0].push_back('{CMD_EVICT, y});
+      push_read(0, y, 0);
+      while (count_events(EV_LLC_REQ, 0, y, -1, start) == 0 && cycle - start < 5000) @(posedge sock_clk[0]);
+      wait_cycles(20);
+      push_read(0, fresh, 0);
+      wait_filled(0, fresh, start);
+      taken = find_event(EV_LLC_REQ, 0, fresh, -1, start);
+      sent = find_event(EV_REQ, 0, fresh, -1, start);
+      if (count_events(EV_FILL, 0, y, -1, start) != 0)
+        error($sformatf("trial %0d: read of line=%h filled before the miss, the trial proves nothing", t, y));
+      if (taken.cycle < 0 || sent.cycle < 0) begin
+        error($sformatf("trial %0d: miss of line=%h not seen at the llc port or at the requester", t, fresh));
+      end else begin
+        if (sent.cycle - taken.cycle > worst) worst = int'(sent.cycle - taken.cycle);
+        if (sent.cycle - taken.cycle > 100) begin
+          late++;
+          error($sformatf("trial %0d: miss of line=%h left the requester %0d cycles after acceptance, while only a read that had not looked up was open",
+                          t, fresh, sent.cycle - taken.cycle));
+        end
+      end
+      wait_filled(0, y, start);
+      drain($sformatf("trial %0d", t));
+      check_inclusion($sformatf("trial %0d", t));
+      system_checks++;
+    end
+    check_memory(1);
+    flush_all();
+    check_memory(0);
+    test_counts = $sformatf("trials=%0d worst_wait=%0d late=%0d ", system_checks, worst, late);
   endtask
 
   // link errors of different kinds on two ports in the same cycle: both reported, port 0 first

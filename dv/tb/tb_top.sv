@@ -54,6 +54,7 @@ module tb_top;
   wire link_rx_ready[SOCKS][3];
   wire [255:0] link_rx_flit[SOCKS][3];
   wire link_busy[SOCKS][3];
+  bit link_hold[SOCKS][3] = '{default: 0};
 
   wire sock_busy[SOCKS];
   logic sock_clk[SOCKS];
@@ -118,6 +119,7 @@ module tb_top;
           .clk(sock_clk[a]),
           .rst_n(rst_n),
           .active(a < sock_count && B < sock_count),
+          .hold(link_hold[a][k]),
           .tx_valid(link_tx_valid[a][k]),
           .tx_ready(link_tx_ready[a][k]),
           .tx_flit(link_tx_flit[a][k]),
@@ -1295,6 +1297,11 @@ module tb_top;
   endtask
 
   // random traffic
+  // knobs of the random phases
+  int random_llc_lines = 32;
+  int random_ready_pct = 60;
+  int hot_sets = 0;
+
   task automatic build_pools(int count);
     line_t all[$];
     pool_all.delete();
@@ -1316,14 +1323,60 @@ module tb_top;
       for (int j = 0; j < 6; j++) pool_all.push_back(line_at(region, j * 5));
     end
     for (int k = 0; k < 16; k++) pool_conflict.push_back(line_at(region_at(0, 300) + 36'(k << 10), 5 * k));
+
+    // a few hot sets, each with more regions than ways, homed in turn at every socket
+    pool_hot.delete();
+    for (int h = 0; h < hot_sets; h++)
+      for (int k = 0; k < 12; k++)
+        for (int j = 0; j < 3; j++) pool_hot.push_back(line_at(region_at(h % count, 900 + 2 * h) + 36'(k << 10), 11 * j + k));
+  endtask
+
+  // random traffic aimed at the pipeline races: hot sets, a small llc with a slow port, stalled
+  // links and a narrow way mask. each knob can be set by a plusarg, and otherwise comes from the seed.
+  task automatic test_random_races(int count, int per_socket = 2000);
+    logic [7:0] mask;
+    int ways;
+    int link_stall;
+    setup_system(count);
+    void'($value$plusargs("reqs=%d", per_socket));
+    hot_sets = rnd_range(2, 3);
+    hot_pct = 40;
+    random_llc_lines = rnd_range(8, 12);
+    random_ready_pct = rnd_range(30, 45);
+    link_stall = rnd_range(5, 10);
+    ways = rnd_range(1, 3);
+    mask = 8'(((1 << ways) - 1) << rnd_range(0, 8 - ways));
+    void'($value$plusargs("hot_sets=%d", hot_sets));
+    void'($value$plusargs("hot_pct=%d", hot_pct));
+    void'($value$plusargs("llc_lines=%d", random_llc_lines));
+    void'($value$plusargs("llc_ready=%d", random_ready_pct));
+    void'($value$plusargs("link_stall=%d", link_stall));
+    void'($value$plusargs("way_mask=%h", mask));
+    binv_delay_max = rnd_range(40, 80);
+    void'($value$plusargs("binv_delay=%d", binv_delay_max));
+    lnk_stall_pct = link_stall;
+    lnk_stall_max = 40;
+    snp_delay_max = 20;
+    build_pools(count);
+    if (mask != 8'hff) apply_all(count, mask, 1, 1);
+    active_ways = $countones(mask);
+    $display("knobs hot_sets=%0d hot_pct=%0d llc_lines=%0d llc_ready=%0d binv_delay=%0d link_stall=%0d way_mask=%h",
+             hot_sets, hot_pct, random_llc_lines, random_ready_pct, binv_delay_max, link_stall, mask);
+    for (int p = 0; p < 4; p++) random_phase(count, per_socket / 4, $sformatf("phase %0d", p));
+    check_memory(1);
+    flush_all();
+    check_memory(0);
+    test_counts = $sformatf("set_back_to_back=%0d read_full_set=%0d read_binv_region=%0d wb_refused=%0d snoop_held_cycles=%0d ",
+                            cnt_set_back_to_back, cnt_read_full_set, cnt_read_binv_region, cnt_wb_refused,
+                            cov_snoop_held);
   endtask
 
   task automatic random_phase(int count, int per_socket, string where);
     bit running;
-    llc_capacity = 32;
+    llc_capacity = random_llc_lines;
     conflict_pct = 30;
-    rsp_ready_pct = 60;
-    snp_ready_pct = 60;
+    rsp_ready_pct = random_ready_pct;
+    snp_ready_pct = random_ready_pct;
     mem_ready_pct = 60;
     for (int s = 0; s < count; s++) begin
       random_left[s] = per_socket;
@@ -1480,6 +1533,9 @@ module tb_top;
       "random_2s": test_random(2);
       "random_3s": test_random(3);
       "random_4s": test_random(4);
+      "random_races_2s": test_random_races(2);
+      "random_races_3s": test_random_races(3);
+      "random_races_4s": test_random_races(4);
       "reset_traffic": test_reset_traffic();
       "selftest_fill": begin
         inject = 1;
@@ -1542,6 +1598,7 @@ module tb_top;
       "random_upgrade": test_random_upgrade(3);
       "pinned_set_snoop": test_pinned_set_snoop();
       "search_backpressure": test_search_backpressure();
+      "wait_pins_nothing": test_wait_pins_nothing();
       "link_errors_same_cycle": test_link_errors_same_cycle();
       default: error($sformatf("unknown test %s", test_name));
     endcase
