@@ -58,26 +58,30 @@ the same cycle and requires both ERR_STATUS bits, with the lower port in
 ERR_INFO.
 
 Row 19 (a new read tracker counts as looked up before its lookup) is caught
-by ``top/pinned_set_snoop``. The looked-up flag also decides which ways a
+by ``top/wait_pins_nothing``. The looked-up flag also decides which ways a
 tracker pins, so under the fault a tracker that has not looked up pins the way
-left from its previous read, its own read included. When eight reads of new
-regions fill a set, the last of them can then find every way pinned and get
-Retry. The test holds the fills so that no tracker of the set retires, and
-requires all eight reads to be serialized while the fills are held. Only the
-first trial catches the fault. There every tracker is fresh from reset, so
-each one pins way 0 before its lookup, and way 0 is the way left for the last
-read. The extra replays expected of this fault do not occur, because a snoop
-marks only trackers that are sending their request or waiting for its
-completion, and those have all looked up.
+recorded by its previous read. The test runs with one active way, first gives
+every read tracker a read of one set, so each one records that way, and then
+keeps a read waiting behind the writeback of its own line, which delays its
+lookup. A miss of the set must then take the way at once, because no tracker
+that looked up the entry is outstanding. Under the fault the way is pinned and
+the miss waits. This no longer rests on the values the trackers hold after
+reset. ``top/pinned_set_snoop`` caught the fault only in its first trial, where
+every tracker was fresh from reset and pinned way 0, and it keeps its place in
+the list for the snoop race it was built for.
 
-Row 20 (a writeback search that finds its port busy is never parked) is
-caught by ``top/search_backpressure``. The search port was never busy in the
-other tests. The test holds ``snp_wbq`` ready low at one bridge while snoops
-that need no LLC snoop arrive, and then requires every held search to be
-issued once the port is ready and idle. The check allows one idle cycle for
-the hand-over to the parking register. That allowance comes from the design,
-because the specification only says that such a search is issued later when
-the port is taken.
+Row 20 (a writeback search that finds its port busy is never parked) is listed
+as surviving. The only way to reach it was to force ``snp_wbq`` ready low
+inside the bridge, and the testbench no longer forces signals. The requester
+never refused a search in any run through the ports: ready stayed high in
+``random_3s``, ``random_4s``, ``llc_order``, ``wb_meets_binv``,
+``snoop_burst_wb``, ``backinv_meets_snoop``, ``dr06_backinv_dirty``,
+``leave_random``, ``stalled_home`` and the new ``search_backpressure``, which
+holds the links into one bridge and releases its WbGo and snoop traffic in one
+burst. With ready always high the parking register is never used, and
+``search_backpressure`` and ``random_4s`` both pass with the fault. The row
+needs either a proof that the fault cannot change the ports, or a unit-level
+bench of ``aeg_snp`` that drives ``snp_wbq`` ready itself.
 
 Equivalent faults
 -----------------

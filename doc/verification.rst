@@ -20,6 +20,32 @@ cost no simulation time. Socket s has ``socket_id`` s and every bridge has
 to the k-th other socket in ascending order, as the interface specification
 requires.
 
+Each socket is one instance of the socket wrapper ``aeg_tb_sock``, which holds
+the bridge, the LLC model and the memory model and exposes the bridge's link
+and APB ports and a busy flag. The performance bench instantiates the same
+wrapper with its parameter ``PERF_LLC`` set, which selects the LLC model for
+large capacities in place of the one described below. Both LLC models take
+their port list from one include file, so the two cannot drift apart. The
+instance paths of a socket are therefore the same in both benches.
+
+.. list-table:: Instance paths of socket s
+   :header-rows: 1
+
+   * - Path
+     - Contents
+   * - ``g_sock[s].u_sock``
+     - Socket wrapper
+   * - ``g_sock[s].u_sock.u_bridge``
+     - ``aeg_top``
+   * - ``g_sock[s].u_sock.g_llc.u_llc``
+     - LLC model
+   * - ``g_sock[s].u_sock.u_mem``
+     - Memory model
+   * - ``g_sock[s].u_sock.llc_*``, ``g_sock[s].u_sock.mem_*``
+     - The bridge's LLC and memory port signals
+   * - ``g_from[a].g_port[k].u_link``
+     - Link model from socket a on its port k
+
 .. list-table:: Files
    :header-rows: 1
 
@@ -29,6 +55,10 @@ requires.
      - Reference model, shared settings, random generator, counters
    * - ``dv/tb/aeg_tb_llc.sv``
      - LLC model
+   * - ``dv/tb/aeg_tb_llc_ports.svh``
+     - Port list of both LLC models
+   * - ``dv/tb/aeg_tb_sock.sv``
+     - Socket wrapper, shared with ``tb_perf``
    * - ``dv/tb/aeg_tb_mem.sv``
      - Memory model
    * - ``dv/tb/aeg_tb_link.sv``
@@ -189,7 +219,9 @@ Each direction of a socket pair is a FIFO. Every flit is delayed by 5 to 40
 cycles, and a flit never leaves before the one ahead of it, so order is kept.
 ``lnk_tx_ready`` is dropped for 1 to 12 cycles at random (3% of cycles) to model
 credit stalls of the physical link. The receiving bridge's ``lnk_rx_ready`` is
-honoured. The model decodes header flits to count snoop messages and flags
+honoured. A test can hold a link through its ``hold`` input. A held link
+accepts flits as usual but delivers none past the end of the current message,
+so the flits queued meanwhile arrive at the line rate once it is let go. The model decodes header flits to count snoop messages and flags
 reserved flit types and reserved opcodes.
 
 APB tasks
@@ -261,11 +293,53 @@ the record. A completion counts as on its way from its transfer on the home's
 CompAck without a fill, which marks a dropped completion.
 
 The filter contents are read from the bank macro models at
-``u_bridge.u_rfa.g_bank[b].u_ram.g_macro[m].u_macro.mem[set]``, macro m holding
+``g_sock[s].u_sock.u_bridge.u_rfa.g_bank[b].u_ram.g_macro[m].u_macro.mem[set]``, macro m holding
 bits 256m+255 to 256m of the set row, and the slots from
 ``u_bridge.u_biv.slot_valid_q``, ``slot_region_q`` and ``slot_pres_q``. The
 port checker requires 200 quiet cycles on every port and link before these are
 read, so the write buffers have drained.
+
+Reads inside the bridge
+~~~~~~~~~~~~~~~~~~~~~~~
+
+No test forces or deposits a signal inside the bridge. The tests drive the
+ports, and most checks use the ports and the bound monitors. The reads below
+still reach inside the bridge by hierarchical reference. Those marked as
+observation points read signals that the Observation points section of the
+interface specification names for the testbench.
+
+.. list-table:: Hierarchical reads into the bridge
+   :header-rows: 1
+
+   * - Signals
+     - Read by
+     - Use
+     - Observation point
+   * - Filter macro rows and back-invalidation slots
+     - ``tb_top`` (inclusion, filter entries, ways in use, slots busy)
+     - Inclusion check of every test, entry and way checks of the directed
+       and mode tests, slot waits of ``backinv_meets_snoop`` and
+       ``mc8_wake``
+     - yes
+   * - ``hom_ser_*``, ``hom_rsp`` and ``rqt_req`` channels
+     - ``counters``, ``counters_exact``, ``learn_*``, ``mc10_learn_wake``,
+       ``local_home_block``, the snoop split of ``snoop_ratio``
+     - Snoop sets, trackers and request timing
+     - yes
+   * - ``rfa_res_valid``, ``rfa_res_swp_pinned``, ``rfa_res_addr``
+     - ``mask_random``
+     - Requires a sweep result that met a pinned entry
+     - no
+   * - Filter op channels (``rqt_req_op``, ``snp_op``, ``rqt_mrg``,
+       ``rqt_rpl``, ``biv_swp``, their readies and ``rqt_cancel_p1``) and
+       ``cfg_epoch``
+     - ``tb_perf``
+     - Lookups per clock of ``throughput``, the op counts, and the windows
+       of the mode-change tests
+     - no
+
+The channels in the second row are also watched by the bound monitors, which
+log the same events for the reference model.
 
 Watchdogs
 ~~~~~~~~~
@@ -410,6 +484,60 @@ The random tests and the ``reset_traffic`` tests also require LLC snoops, replay
 inclusion checks and memory checks, and ``victim_backinv`` requires
 back-invalidations. A count of zero fails the test.
 
+Random race tests
+~~~~~~~~~~~~~~~~~
+
+The plain random tests reach the pipeline races of the filter only now and
+then, because their reads spread over many sets and their LLC and links keep
+up with the bridge. ``random_races_2s``, ``random_races_3s`` and
+``random_races_4s`` run the four phases of ``random_2s`` with 2,000 reads per
+socket and the knobs below, so that the races are also met by random traffic
+and not only by the directed tests. Each knob is drawn from the seed within the
+range given, and a plusarg overrides it. A narrow way mask is applied on every
+bridge before the traffic starts, and the bridges then run with it to the end.
+
+.. list-table:: Knobs of the random race tests
+   :header-rows: 1
+
+   * - Knob
+     - Plusarg
+     - Range
+     - Effect
+   * - Hot sets
+     - ``+hot_sets``, ``+hot_pct``
+     - 2 to 3 sets, 40% of reads
+     - Each hot set has 12 regions of 3 lines, more regions than ways, so
+       reads of one set follow each other closely, pin every active way and
+       take set reservations
+   * - LLC size
+     - ``+llc_lines``
+     - 8 to 12 lines
+     - Evictions and WbDirty on nearly every read
+   * - LLC port stalls
+     - ``+llc_ready``, ``+binv_delay``
+     - 30% to 45% ready, BackInv answers 40 to 80 cycles late
+     - Fills and snoops wait at the LLC port, and victim regions stay in
+       their back-invalidation slots, so reads of them park
+   * - Link stalls
+     - ``+link_stall``
+     - 5% to 10% of cycles, 1 to 40 cycles each
+     - Completions, snoop responses and WbGo arrive late and in bursts
+   * - Way mask
+     - ``+way_mask``
+     - 1 to 3 adjacent ways
+     - Fewer victims, so pinned sets and Retry are common
+
+Snoop answers are delayed by up to 20 cycles. The tests print these counts of
+port-visible events, taken by the LLC model: reads of one filter set accepted
+on ``llc_req`` in consecutive cycles (``set_back_to_back``), reads accepted
+while other reads of at least as many other regions of the set as there are
+active ways were outstanding (``read_full_set``), reads of a region whose
+BackInv was outstanding at the LLC (``read_binv_region``), cycles with a
+WbDirty or EvictClean presented and refused (``wb_refused``), and the cover
+point ``snoop_held_cycles``. The replays are counted by the reference model.
+The counts show that the conditions arise at the ports. Cover points bound to
+the units confirm that the pipeline races themselves were hit.
+
 Corner-case tests
 ~~~~~~~~~~~~~~~~~
 
@@ -531,13 +659,26 @@ built for never happened. A, B and C are sockets 0, 1 and the last socket.
        After the fills are released the ninth read must be serialized once,
        with C in its snoop set, and never replayed.
    * - ``search_backpressure``
-     - 3
-     - In four rounds A learns four regions, then B and C read 12 lines of
-       them that A does not hold while ``snp_wbq`` ready is held low at A
-       for 150 to 270 cycles, so A's searches wait. While ready is high, a
-       search must not wait for two cycles in a row with the port idle. The
-       reads must fill and memory must match, and at least one search must
-       have been held back.
+     - 4
+     - In four rounds A learns 12 regions homed at the other sockets and
+       holds 24 dirty lines homed there. The links into A are then held for
+       200 to 320 cycles while A evicts the dirty lines and the others read
+       36 lines of the learned regions that A does not hold. When the links
+       are let go, A receives the WbGo of its writebacks and the snoops in
+       one burst, and answers the snoops without its LLC. Every read must
+       fill, memory must match, and at least one snoop must have waited on
+       a held link.
+   * - ``wait_pins_nothing``
+     - 2
+     - Six trials with a ``WAY_MASK`` of 0x01. A first reads 100 new regions
+       of one set, so every read tracker last looked up the one active way
+       of that set. A then evicts a dirty line y homed at B and reads it
+       again over links of 200 cycles, so the read of y waits behind its
+       writeback without a lookup. A miss of a new region of the set follows.
+       The entry in the active way has no tracker that looked it up, so the
+       miss must leave the requester within 100 cycles of its acceptance on
+       ``llc_req``, before y is filled. The bound is the test's own, since the
+       specification gives none.
 
 The scenarios of the protocol model map onto these tests as follows. MC-1 is
 ``backinv_meets_snoop``, MC-2 is ``dr02_given``, MC-3 is
