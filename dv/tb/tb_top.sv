@@ -1529,6 +1529,7 @@ module tb_top;
   `include "tb_tests_mutants.svh"
   `include "tb_tests_learn.svh"
   `include "tb_tests_soak.svh"
+  `include "tb_tests_cov.svh"
 
   // end of test
   bit finished = 0;
@@ -1666,6 +1667,7 @@ module tb_top;
       "pinned_set_snoop": test_pinned_set_snoop();
       "search_backpressure": test_search_backpressure();
       "link_errors_same_cycle": test_link_errors_same_cycle();
+      "link_error_protocol": test_link_error_protocol();
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
