@@ -15,7 +15,7 @@ SIM_SCRIPT := $(SIM_TEAM)
 endif
 TESTS ?= dv/tests/tests.txt
 
-.PHONY: all ci lint test elab mutants mutant_proofs planted model latency throughput snoop_ratio mode_stop clean synth
+.PHONY: all ci lint test elab coverage mutants mutant_proofs planted model latency throughput snoop_ratio mode_stop clean synth
 
 all: ci
 
@@ -44,6 +44,10 @@ endif
 # one test at a time: make run BENCH=top T=random_2s S=1
 run:
 	$(SIM_SCRIPT) $(BENCH) $(T) $(S)
+
+# line and branch coverage of the design and the cover points, every test under verilator
+coverage:
+	dv/coverage.sh $(TESTS)
 
 # one-line rtl faults, each run against the test that must catch it
 mutants:
