@@ -1459,6 +1459,7 @@ module tb_top;
   `include "tb_tests_mutants.svh"
   `include "tb_tests_learn.svh"
   `include "tb_tests_soak.svh"
+  `include "tb_tests_cov.svh"
 
   // end of test
   bit finished = 0;
@@ -1600,6 +1601,7 @@ module tb_top;
       "search_backpressure": test_search_backpressure();
       "wait_pins_nothing": test_wait_pins_nothing();
       "link_errors_same_cycle": test_link_errors_same_cycle();
+      "link_error_protocol": test_link_error_protocol();
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
