@@ -49,6 +49,8 @@ module aeg_rfa (
     output wire rfa_rsv_wake_valid,
     output wire [1:0] rfa_rsv_wake_bank,
     output wire [7:0] rfa_rsv_wake_set,
+    output wire rfa_rsv_wake_rd,
+    output wire [6:0] rfa_rsv_wake_id,
 
     // p3 next state
     output wire [66:0] rfa_p3_op,
@@ -540,6 +542,9 @@ module aeg_rfa (
   wire retry_p3;
   wire park_p3;
   wire swp_pinned_p3;
+  wire slot_bar_p3;
+  wire retry_slot_p3;
+  wire [AEG_BIV_N-1:0] rsv_free_slots_p3 = slot_bar_p3 ? {AEG_BIV_N{1'b0}} : free_slots_p3;
 
   aeg_rfa_rsv u_rsv (
       .clk(clk),
@@ -549,19 +554,25 @@ module aeg_rfa (
       .id_p2(op_p2[AEG_OP_ID_LSB+:AEG_RQT_W]),
       .bankset_p2({set_p2, bank_p2}),
       .block_p3(block_p3),
+      .slot_bar_p3(slot_bar_p3),
       .valid_p3(valid_p3),
       .type_p3(type_p3),
       .id_p3(op_p3[AEG_OP_ID_LSB+:AEG_RQT_W]),
       .bankset_p3({set_p3, bank_p3}),
       .retry_pinned_p3(retry_pinned_p3),
+      .retry_slot_p3(retry_slot_p3),
       .served_p3(!retry_p3 && !park_p3),
       .swp_pinned_p3(swp_pinned_p3),
+      .slot_none_p3(rsv_free_slots_p3 == {AEG_BIV_N{1'b0}}),
       .wake_valid_q(rsv_wake_valid_q),
-      .wake_bankset_q(rsv_wake_bankset_q)
+      .wake_bankset_q(rsv_wake_bankset_q),
+      .wake_rd_q(rfa_rsv_wake_rd),
+      .wake_id_q(rfa_rsv_wake_id)
   );
 
   // a filtered read that hits an Unknown entry waits for the tracker that is learning it
   wire learn_wait_p3 = read_p3 && filter_en_p3 && (|(unknown_hit_p3 & learn_p3));
+  assign retry_slot_p3 = retry_p3 && !retry_pinned_p3 && !block_p3 && !learn_wait_p3;
 
   // p3 victim choice
   wire [AEG_WAYS-1:0] alloc_p3;
@@ -580,7 +591,7 @@ module aeg_rfa (
       .way_valid(way_valid_p3),
       .way_pres(way_pres_p3),
       .way_ahead(way_ahead_p3),
-      .free_slots(free_slots_p3),
+      .free_slots(rsv_free_slots_p3),
       .alloc(alloc_p3),
       .retry(retry_p3),
       .retry_pinned(retry_pinned_p3),

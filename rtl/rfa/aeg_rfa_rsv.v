@@ -10,6 +10,8 @@ module aeg_rfa_rsv (
 
     // refusal of a read that does not hold its set's reservation
     output reg block_p3,
+    // free slots kept for the holder that has waited longest for one
+    output wire slot_bar_p3,
 
     // p3 outcome
     input wire valid_p3,
@@ -17,100 +19,355 @@ module aeg_rfa_rsv (
     input wire [6:0] id_p3,
     input wire [9:0] bankset_p3,
     input wire retry_pinned_p3,
+    input wire retry_slot_p3,
     input wire served_p3,
     input wire swp_pinned_p3,
+    input wire slot_none_p3,
 
     // release of a reservation, a wake event for its set
     output reg wake_valid_q,
-    output reg [9:0] wake_bankset_q
+    output reg [9:0] wake_bankset_q,
+    output reg wake_rd_q,
+    output reg [6:0] wake_id_q
 );
 
   `include "aeg_defs.vh"
 
   localparam RSV_N = 4;
   localparam KEY_W = AEG_BANK_W + AEG_SET_W;
+  localparam QN = AEG_RQT_N + 16;
+  localparam ID_N = 1 << AEG_RQT_W;
+
+  // candidates of a pick: the queue and the record written at the end of this cycle
+  localparam N = QN + 1;
+  localparam ID_W = AEG_RQT_W;
+
+  `include "aeg_onehot.vh"
 
   integer e;
+  integer x;
+  integer i;
 
   // reservation table
   reg [RSV_N-1:0] rsv_valid_q;
+  reg [RSV_N-1:0] rsv_pend_q;
   reg [RSV_N-1:0] rsv_sweep_q;
+  reg [RSV_N-1:0] rsv_swait_q;
+  reg [RSV_N*RSV_N-1:0] swait_older_q;
   reg [KEY_W-1:0] rsv_key_q[0:RSV_N-1];
   reg [AEG_RQT_W-1:0] rsv_id_q[0:RSV_N-1];
 
+  // waiting reads and sweeps in arrival order, oldest in entry 0
+  reg [QN-1:0] q_valid_q;
+  reg [QN-1:0] q_sweep_q;
+  reg [QN*AEG_RQT_W-1:0] q_id_q;
+  reg [QN*KEY_W-1:0] q_key_q;
+  reg [ID_N-1:0] present_q;
+
+  // queue change decided in the previous cycle, applied at the end of this one
+  reg ins_q;
+  reg ins_sweep_q;
+  reg [AEG_RQT_W-1:0] ins_id_q;
+  reg [KEY_W-1:0] ins_key_q;
+  reg rem_q;
+  reg rem_sweep_q;
+  reg [AEG_RQT_W-1:0] rem_id_q;
+  reg [KEY_W-1:0] rem_key_q;
+  reg quiet_q;
+
   // op classes
   wire read_p2 = (type_p2 == AEG_OP_RD_SHARED) || (type_p2 == AEG_OP_RD_OWN);
+  wire swp_evict_p2 = (type_p2 == AEG_OP_SWP_WAY) || (type_p2 == AEG_OP_SWP_FLUSH);
   wire read_p3 = (type_p3 == AEG_OP_RD_SHARED) || (type_p3 == AEG_OP_RD_OWN);
   wire swp_evict_p3 = (type_p3 == AEG_OP_SWP_WAY) || (type_p3 == AEG_OP_SWP_FLUSH);
 
+  // record removed this cycle, and the pick candidates
+  reg [QN-1:0] rem_hit;
+  reg [N-1:0] cand;
+  reg [N-1:0] cand_sweep;
+  reg [N*AEG_RQT_W-1:0] cand_id;
+  reg [N*KEY_W-1:0] cand_key;
+
+  always @(*) begin
+    for (i = 0; i < QN; i = i + 1) begin
+      rem_hit[i] = rem_q && q_valid_q[i] && (q_sweep_q[i] == rem_sweep_q) &&
+          (rem_sweep_q ? (q_key_q[i*KEY_W+:KEY_W] == rem_key_q) :
+          (q_id_q[i*AEG_RQT_W+:AEG_RQT_W] == rem_id_q));
+    end
+    cand = {ins_q, q_valid_q & ~rem_hit};
+    cand_sweep = {ins_sweep_q, q_sweep_q};
+    cand_id = {ins_id_q, q_id_q};
+    cand_key = {ins_key_q, q_key_q};
+  end
+
+  // oldest waiter of each reserved set, and of the sets without a reservation
+  reg [N-1:0] key_match[0:RSV_N-1];
+  reg [N-1:0] covered;
+  reg [N-1:0] same_oh[0:RSV_N-1];
+  reg [N-1:0] any_oh;
+
+  always @(*) begin
+    covered = {N{1'b0}};
+    for (e = 0; e < RSV_N; e = e + 1) begin
+      for (i = 0; i < N; i = i + 1) begin
+        key_match[e][i] = rsv_valid_q[e] && (cand_key[i*KEY_W+:KEY_W] == rsv_key_q[e]);
+      end
+      covered = covered | key_match[e];
+      same_oh[e] = lowest(cand & key_match[e]);
+    end
+    any_oh = lowest(cand & ~covered);
+  end
+
+  function [AEG_RQT_W-1:0] id_at;
+    input [N-1:0] onehot;
+    input [N*AEG_RQT_W-1:0] ids;
+    integer k;
+    begin
+      id_at = {AEG_RQT_W{1'b0}};
+      for (k = 0; k < N; k = k + 1) begin
+        id_at = id_at | (ids[k*AEG_RQT_W+:AEG_RQT_W] & {AEG_RQT_W{onehot[k]}});
+      end
+    end
+  endfunction
+
+  function [KEY_W-1:0] key_at;
+    input [N-1:0] onehot;
+    input [N*KEY_W-1:0] keys;
+    integer k;
+    begin
+      key_at = {KEY_W{1'b0}};
+      for (k = 0; k < N; k = k + 1) begin
+        key_at = key_at | (keys[k*KEY_W+:KEY_W] & {KEY_W{onehot[k]}});
+      end
+    end
+  endfunction
+
+  // registered picks, used by the releases and the resolution of the next cycle
+  reg [RSV_N-1:0] same_found_q;
+  reg [RSV_N-1:0] same_sweep_q;
+  reg [AEG_RQT_W-1:0] same_id_q[0:RSV_N-1];
+  reg [ID_W-1:0] same_idx_q[0:RSV_N-1];
+  reg any_found_q;
+  reg any_sweep_q;
+  reg [AEG_RQT_W-1:0] any_id_q;
+  reg [KEY_W-1:0] any_key_q;
+  reg [ID_W-1:0] any_idx_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      same_found_q <= {RSV_N{1'b0}};
+      any_found_q  <= 1'b0;
+    end else begin
+      for (e = 0; e < RSV_N; e = e + 1) begin
+        same_found_q[e] <= |same_oh[e];
+      end
+      any_found_q <= |any_oh;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (e = 0; e < RSV_N; e = e + 1) begin
+      same_sweep_q[e] <= |(same_oh[e] & cand_sweep);
+      same_id_q[e] <= id_at(same_oh[e], cand_id);
+      same_idx_q[e] <= encode(same_oh[e]);
+    end
+    any_sweep_q <= |(any_oh & cand_sweep);
+    any_id_q <= id_at(any_oh, cand_id);
+    any_key_q <= key_at(any_oh, cand_key);
+    any_idx_q <= encode(any_oh);
+  end
+
   // p2 match of the op's set
-  // only ops of the same set change its entry, and those are at least two
-  // cycles apart, so a match taken in p2 still holds in p3
+  // only ops of the same set and the resolution change its entry, the first
+  // are at least two cycles apart and the second waits for a p2 op of the set,
+  // so a match taken in p2 still holds in p3
   reg [RSV_N-1:0] match_p2;
   reg [RSV_N-1:0] own_p2;
+  reg [RSV_N-1:0] own_swp_p2;
+  reg [QN-1:0] swp_rec_hit;
 
   always @(*) begin
     for (e = 0; e < RSV_N; e = e + 1) begin
       match_p2[e] = rsv_valid_q[e] && (rsv_key_q[e] == bankset_p2);
-      own_p2[e] = match_p2[e] && !rsv_sweep_q[e] && (rsv_id_q[e] == id_p2);
+      own_p2[e] = match_p2[e] && !rsv_pend_q[e] && !rsv_sweep_q[e] && (rsv_id_q[e] == id_p2);
+      own_swp_p2[e] = match_p2[e] && !rsv_pend_q[e] && rsv_sweep_q[e];
+    end
+    for (i = 0; i < QN; i = i + 1) begin
+      swp_rec_hit[i] = q_valid_q[i] && !rem_hit[i] && q_sweep_q[i] &&
+          (q_key_q[i*KEY_W+:KEY_W] == bankset_p2);
     end
   end
 
+  wire swp_rec_p2 = (|swp_rec_hit) || (ins_q && ins_sweep_q && (ins_key_q == bankset_p2));
+
   reg held_p3;
   reg [RSV_N-1:0] match_p3;
+  reg [RSV_N-1:0] own_oh_p3;
   reg own_read_p3;
   reg own_swp_p3;
+  reg swp_rec_p3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       block_p3 <= 1'b0;
       held_p3 <= 1'b0;
       match_p3 <= {RSV_N{1'b0}};
+      own_oh_p3 <= {RSV_N{1'b0}};
       own_read_p3 <= 1'b0;
       own_swp_p3 <= 1'b0;
+      swp_rec_p3 <= 1'b0;
     end else if (valid_p2) begin
       block_p3 <= read_p2 && (|(match_p2 & ~own_p2));
       held_p3 <= |match_p2;
       match_p3 <= match_p2;
+      own_oh_p3 <= read_p2 ? own_p2 : (swp_evict_p2 ? own_swp_p2 : {RSV_N{1'b0}});
       own_read_p3 <= read_p2 && (|own_p2);
-      own_swp_p3 <= |(match_p2 & rsv_sweep_q);
+      own_swp_p3 <= swp_evict_p2 && (|own_swp_p2);
+      swp_rec_p3 <= swp_rec_p2;
     end
   end
 
-  // p3 take and release
-  wire take_read = read_p3 && retry_pinned_p3;
-  wire take_swp = swp_evict_p3 && swp_pinned_p3;
-  wire [RSV_N-1:0] rsv_free = ~rsv_valid_q;
-  wire [RSV_N-1:0] take_pick = rsv_free & (~rsv_free + {{(RSV_N - 1) {1'b0}}, 1'b1});
-  wire take = valid_p3 && !held_p3 && (take_read || take_swp);
-  wire release_read = own_read_p3 && read_p3 && served_p3;
-  wire release_swp = own_swp_p3 && swp_evict_p3 && !swp_pinned_p3;
-  wire [RSV_N-1:0] release_mask = (valid_p3 && (release_read || release_swp)) ? match_p3 :
-      {RSV_N{1'b0}};
-  wire [RSV_N-1:0] take_mask = take ? take_pick : {RSV_N{1'b0}};
+  // slots go to the holder that has waited longest for one
+  reg [RSV_N-1:0] slot_first;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rsv_valid_q <= {RSV_N{1'b0}};
-      rsv_sweep_q <= {RSV_N{1'b0}};
-    end else begin
-      rsv_valid_q <= (rsv_valid_q & ~release_mask) | take_mask;
-      for (e = 0; e < RSV_N; e = e + 1) begin
-        if (take_mask[e]) begin
-          rsv_sweep_q[e] <= take_swp;
+  always @(*) begin
+    for (e = 0; e < RSV_N; e = e + 1) begin
+      slot_first[e] = rsv_swait_q[e];
+      for (x = 0; x < RSV_N; x = x + 1) begin
+        if ((x != e) && rsv_swait_q[x] && swait_older_q[x*RSV_N+e]) begin
+          slot_first[e] = 1'b0;
         end
       end
     end
   end
 
+  assign slot_bar_p3 = (|rsv_swait_q) && !(|(own_oh_p3 & slot_first));
+
+  // p3 outcome of the op
+  wire own_p3 = own_read_p3 || own_swp_p3;
+  wire rec_p3 = swp_evict_p3 ? swp_rec_p3 : present_q[id_p3];
+  wire rel_go = valid_p3 && ((own_read_p3 && read_p3 && served_p3) ||
+      (own_swp_p3 && swp_evict_p3 && !swp_pinned_p3));
+  wire want_take = valid_p3 && !held_p3 &&
+      ((read_p3 && retry_pinned_p3) || (swp_evict_p3 && swp_pinned_p3));
+  wire [RSV_N-1:0] rsv_free = ~rsv_valid_q;
+  wire [RSV_N-1:0] take_pick = rsv_free & (~rsv_free + {{(RSV_N - 1) {1'b0}}, 1'b1});
+
+  // a take would jump the waiters of sets without a reservation, so it waits
+  wire take = want_take && (|rsv_free) && !any_found_q;
+  wire waiter = valid_p3 && !own_p3 && !take &&
+      ((read_p3 && (block_p3 || retry_pinned_p3)) || (swp_evict_p3 && swp_pinned_p3));
+  wire ins = waiter && !rec_p3;
+  wire rem_self = valid_p3 && !own_p3 && rec_p3 && (take || (read_p3 && served_p3) ||
+      (swp_evict_p3 && !swp_pinned_p3));
+
+  // a release passes to the oldest waiter of the set, unless a waiter of a
+  // set without a reservation is older or the waiter left in the cycle before
+  reg [RSV_N-1:0] same_ok;
+
+  always @(*) begin
+    for (e = 0; e < RSV_N; e = e + 1) begin
+      same_ok[e] = same_found_q[e] && (!any_found_q || (same_idx_q[e] < any_idx_q)) &&
+          !(rem_q && (rem_sweep_q == same_sweep_q[e]) &&
+          (rem_sweep_q ? (rem_key_q == rsv_key_q[e]) : (rem_id_q == same_id_q[e])));
+    end
+  end
+
+  wire pass = rel_go && (|(match_p3 & same_ok));
+  reg pass_sweep;
+  reg [AEG_RQT_W-1:0] pass_id;
+
+  always @(*) begin
+    pass_sweep = 1'b0;
+    pass_id = {AEG_RQT_W{1'b0}};
+    for (e = 0; e < RSV_N; e = e + 1) begin
+      if (match_p3[e]) begin
+        pass_sweep = pass_sweep | same_sweep_q[e];
+        pass_id = pass_id | same_id_q[e];
+      end
+    end
+  end
+
+  // resolution of a pending or free reservation
+  // it runs only when neither this cycle's op nor the previous cycle changed
+  // a record or a reservation, so the registered picks are exact
+  wire [RSV_N-1:0] pend_v = rsv_valid_q & rsv_pend_q;
+  wire [RSV_N-1:0] pend_pick = pend_v & (~pend_v + {{(RSV_N - 1) {1'b0}}, 1'b1});
+  wire [RSV_N-1:0] res_pick = (|pend_v) ? pend_pick : (any_found_q ? take_pick : {RSV_N{1'b0}});
+
+  reg res_same;
+  reg [KEY_W-1:0] res_key;
+
+  always @(*) begin
+    res_same = 1'b0;
+    res_key  = any_key_q;
+    for (e = 0; e < RSV_N; e = e + 1) begin
+      if (pend_pick[e] && same_found_q[e] && (!any_found_q || (same_idx_q[e] < any_idx_q))) begin
+        res_same = 1'b1;
+        res_key  = rsv_key_q[e];
+      end
+    end
+  end
+
+  wire res_assign_want = res_same || any_found_q;
+  wire p3_busy = rem_self || rel_go || take;
+  wire res_p2_clash = valid_p2 && (res_key == bankset_p2);
+  wire res_go = quiet_q && !p3_busy && (|res_pick) && !(res_assign_want && res_p2_clash);
+  wire res_assign = res_go && res_assign_want;
+  wire res_sweep = res_same ? (|(pend_pick & same_sweep_q)) : any_sweep_q;
+  reg [AEG_RQT_W-1:0] res_id;
+
+  always @(*) begin
+    res_id = any_id_q;
+    for (e = 0; e < RSV_N; e = e + 1) begin
+      if (res_same && pend_pick[e]) begin
+        res_id = same_id_q[e];
+      end
+    end
+  end
+
+  // table update
+  wire [RSV_N-1:0] take_mask = take ? take_pick : {RSV_N{1'b0}};
+  wire [RSV_N-1:0] rel_mask = rel_go ? match_p3 : {RSV_N{1'b0}};
+  wire [RSV_N-1:0] res_mask = res_go ? res_pick : {RSV_N{1'b0}};
+  wire [RSV_N-1:0] swait_own = valid_p3 ? own_oh_p3 & ~rel_mask : {RSV_N{1'b0}};
+  wire swait_cond = (own_read_p3 && read_p3 && retry_slot_p3) ||
+      (own_swp_p3 && swp_evict_p3 && swp_pinned_p3 && slot_none_p3);
+  wire [RSV_N-1:0] swait_new = (swait_own & ~rsv_swait_q) & {RSV_N{swait_cond}};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wake_valid_q   <= 1'b0;
-      wake_bankset_q <= {KEY_W{1'b0}};
+      rsv_valid_q <= {RSV_N{1'b0}};
+      rsv_pend_q <= {RSV_N{1'b0}};
+      rsv_sweep_q <= {RSV_N{1'b0}};
+      rsv_swait_q <= {RSV_N{1'b0}};
+      swait_older_q <= {(RSV_N * RSV_N) {1'b0}};
     end else begin
-      wake_valid_q <= |release_mask;
-      if (|release_mask) begin
-        wake_bankset_q <= bankset_p3;
+      for (e = 0; e < RSV_N; e = e + 1) begin
+        if (take_mask[e]) begin
+          rsv_valid_q[e] <= 1'b1;
+          rsv_pend_q[e]  <= 1'b0;
+          rsv_sweep_q[e] <= swp_evict_p3;
+          rsv_swait_q[e] <= 1'b0;
+        end else if (rel_mask[e]) begin
+          rsv_pend_q[e]  <= !pass;
+          rsv_sweep_q[e] <= pass_sweep;
+          rsv_swait_q[e] <= 1'b0;
+        end else if (res_mask[e]) begin
+          rsv_valid_q[e] <= res_assign;
+          rsv_pend_q[e]  <= 1'b0;
+          rsv_sweep_q[e] <= res_sweep;
+          rsv_swait_q[e] <= 1'b0;
+        end else if (swait_own[e]) begin
+          rsv_swait_q[e] <= swait_cond;
+        end
+        // a new slot waiter is younger than every current one
+        if (swait_new[e]) begin
+          for (x = 0; x < RSV_N; x = x + 1) begin
+            swait_older_q[e*RSV_N+x] <= 1'b0;
+            swait_older_q[x*RSV_N+e] <= rsv_swait_q[x];
+          end
+        end
       end
     end
   end
@@ -120,6 +377,117 @@ module aeg_rfa_rsv (
       if (take_mask[e]) begin
         rsv_key_q[e] <= bankset_p3;
         rsv_id_q[e]  <= id_p3;
+      end else if (rel_mask[e] && pass) begin
+        rsv_id_q[e] <= pass_id;
+      end else if (res_mask[e] && res_assign) begin
+        rsv_key_q[e] <= res_key;
+        rsv_id_q[e]  <= res_id;
+      end
+    end
+  end
+
+  // records: presence now, the queue itself one cycle later
+  wire rem_any = rem_self || pass || res_assign;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      present_q <= {ID_N{1'b0}};
+      ins_q <= 1'b0;
+      rem_q <= 1'b0;
+      quiet_q <= 1'b0;
+    end else begin
+      if (ins && read_p3) begin
+        present_q[id_p3] <= 1'b1;
+      end
+      if (rem_self && read_p3) begin
+        present_q[id_p3] <= 1'b0;
+      end
+      if (pass && !pass_sweep) begin
+        present_q[pass_id] <= 1'b0;
+      end
+      if (res_assign && !res_sweep) begin
+        present_q[res_id] <= 1'b0;
+      end
+      ins_q <= ins;
+      rem_q <= rem_any;
+      quiet_q <= !rem_any && !take && !rel_go && !res_go;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ins) begin
+      ins_sweep_q <= swp_evict_p3;
+      ins_id_q <= id_p3;
+      ins_key_q <= bankset_p3;
+    end
+    if (rem_self) begin
+      rem_sweep_q <= swp_evict_p3;
+      rem_id_q <= id_p3;
+      rem_key_q <= bankset_p3;
+    end else if (pass) begin
+      rem_sweep_q <= pass_sweep;
+      rem_id_q <= pass_id;
+      rem_key_q <= bankset_p3;
+    end else if (res_assign) begin
+      rem_sweep_q <= res_sweep;
+      rem_id_q <= res_id;
+      rem_key_q <= res_key;
+    end
+  end
+
+  // queue apply: the removed record's place closes up, a new one goes to the tail
+  reg [QN-1:0] shift;
+  reg [QN-1:0] kept_valid;
+  reg [QN-1:0] tail_oh;
+
+  // entries at and above the removed one move down, a log-depth prefix or
+  always @(*) begin
+    shift = rem_hit;
+    for (x = 1; x < QN; x = x + x) begin
+      shift = shift | (shift << x);
+    end
+    kept_valid = (q_valid_q & ~shift) | ({1'b0, q_valid_q[QN-1:1]} & shift);
+    tail_oh = ~kept_valid & {kept_valid[QN-2:0], 1'b1};
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      q_valid_q <= {QN{1'b0}};
+    end else begin
+      q_valid_q <= kept_valid | (ins_q ? tail_oh : {QN{1'b0}});
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < QN; i = i + 1) begin
+      if (ins_q && tail_oh[i]) begin
+        q_sweep_q[i] <= ins_sweep_q;
+        q_id_q[i*AEG_RQT_W+:AEG_RQT_W] <= ins_id_q;
+        q_key_q[i*KEY_W+:KEY_W] <= ins_key_q;
+      end else if (shift[i] && (i < QN - 1)) begin
+        q_sweep_q[i] <= q_sweep_q[(i+1)%QN];
+        q_id_q[i*AEG_RQT_W+:AEG_RQT_W] <= q_id_q[((i+1)%QN)*AEG_RQT_W+:AEG_RQT_W];
+        q_key_q[i*KEY_W+:KEY_W] <= q_key_q[((i+1)%QN)*KEY_W+:KEY_W];
+      end
+    end
+  end
+
+  // wake of a released or resolved set, naming the read that now holds it
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wake_valid_q <= 1'b0;
+      wake_bankset_q <= {KEY_W{1'b0}};
+      wake_rd_q <= 1'b0;
+      wake_id_q <= {AEG_RQT_W{1'b0}};
+    end else begin
+      wake_valid_q <= rel_go || res_assign;
+      wake_rd_q <= rel_go ? (pass && !pass_sweep) : (res_assign && !res_sweep);
+      if (rel_go) begin
+        wake_bankset_q <= bankset_p3;
+        wake_id_q <= pass_id;
+      end else if (res_assign) begin
+        wake_bankset_q <= res_key;
+        wake_id_q <= res_id;
       end
     end
   end

@@ -41,6 +41,8 @@ module aeg_rfa_sva (
     input logic [7:0] rfa_p3_hit,
     input logic [3:0] rsv_valid_q,
     input logic [9:0] rsv_key_q[0:3],
+    input logic [3:0] rsv_pend_q,
+    input logic [111:0] rsv_queue_valid,
     input logic learn_wait_p3,
     input logic rsv_wake_valid_q,
     input logic [9:0] rsv_wake_bankset_q
@@ -166,7 +168,7 @@ module aeg_rfa_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       (valid_p3 && learn_wait_p3) |-> (retry_p3 && (alloc_p3 == 8'd0) && (rfa_p3_hit == 8'd0)));
 
-  // every release wakes its set, which then holds no reservation
+  // every release wakes its set, which keeps its entry until a resolution
   function automatic logic rsv_has(input logic [3:0] valid, input logic [9:0] key[0:3],
                                    input logic [9:0] bankset);
     rsv_has = 1'b0;
@@ -177,13 +179,22 @@ module aeg_rfa_sva (
     end
   endfunction
 
-  a_rsv_release_wakes :
+  a_rsv_wake_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ((|($past(rsv_valid_q) & ~rsv_valid_q))) |-> rsv_wake_valid_q);
+      rsv_wake_valid_q |-> rsv_has(rsv_valid_q, rsv_key_q, rsv_wake_bankset_q));
 
-  a_rsv_wake_gone :
+  generate
+    for (r = 0; r < 4; r = r + 1) begin : g_rsv_free
+      a_rsv_free_pending :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          $fell(rsv_valid_q[r]) |-> $past(rsv_pend_q[r]));
+    end
+  endgenerate
+
+  // waiting records fill the queue from its oldest entry up
+  a_rsv_queue_packed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rsv_wake_valid_q |-> !rsv_has(rsv_valid_q, rsv_key_q, rsv_wake_bankset_q));
+      (rsv_queue_valid & (rsv_queue_valid + 112'd1)) == 112'd0);
 
   a_sset_self :
   assert property (@(posedge clk) disable iff (!rst_n) valid_p3 |-> !rse_sset[socket_id]);
@@ -230,6 +241,8 @@ bind aeg_rfa aeg_rfa_sva u_sva (
     .rfa_p3_hit(rfa_p3_hit),
     .rsv_valid_q(u_rsv.rsv_valid_q),
     .rsv_key_q(u_rsv.rsv_key_q),
+    .rsv_pend_q(u_rsv.rsv_pend_q),
+    .rsv_queue_valid(u_rsv.q_valid_q),
     .learn_wait_p3(learn_wait_p3),
     .rsv_wake_valid_q(rsv_wake_valid_q),
     .rsv_wake_bankset_q(rsv_wake_bankset_q)

@@ -57,6 +57,8 @@ module aeg_rqt (
     input wire rfa_rsv_wake_valid,
     input wire [1:0] rfa_rsv_wake_bank,
     input wire [7:0] rfa_rsv_wake_set,
+    input wire rfa_rsv_wake_rd,
+    input wire [6:0] rfa_rsv_wake_id,
 
     // filter results
     input wire rfa_res_valid,
@@ -347,7 +349,6 @@ module aeg_rqt (
   // line and region searches
   wire [N-1:0] res_region;
   wire [N-1:0] wake_set_hit;
-  wire [N-1:0] rsv_wake_set_hit;
   wire [N-1:0] wbq_line;
 
   wire wake_valid_q;
@@ -384,9 +385,6 @@ module aeg_rqt (
       .wake_valid(wake_valid_q),
       .wake_bankset(wake_bankset_q),
       .wake_set_hit(wake_set_hit),
-      .rsv_wake_valid(rfa_rsv_wake_valid),
-      .rsv_wake_bankset(rsv_wake_bankset),
-      .rsv_wake_set_hit(rsv_wake_set_hit),
       .wbq_addr(snp_wbq_addr),
       .wbq_line(wbq_line)
   );
@@ -430,8 +428,10 @@ module aeg_rqt (
   // region search off the path into the home
   wire res_direct = res_send && !fixpend_any_q;
 
-  // park wake-ups
+  // park wake-ups, a passed reservation wakes its new holder alone
   wire tick;
+  wire [N-1:0] rsv_wake_trk = (rfa_rsv_wake_valid && rfa_rsv_wake_rd) ? decode(rfa_rsv_wake_id) :
+      {N{1'b0}};
   wire res_wake_now = rfa_res_wake || biv_slot_freed ||
       (wake_valid_q && (wake_bankset_q == rfa_res_addr[REGION_LSB+:BANKSET_W])) ||
       (rfa_rsv_wake_valid && (rsv_wake_bankset == rfa_res_addr[REGION_LSB+:BANKSET_W]));
@@ -816,7 +816,7 @@ module aeg_rqt (
           .res_offered(res_offered),
           .tick(tick),
           .slot_freed(biv_slot_freed),
-          .wake_hit(wake_set_hit[i] || rsv_wake_set_hit[i]),
+          .wake_hit(wake_set_hit[i] || rsv_wake_trk[i]),
           .send_load(send_load[i]),
           .send_fire(send_fire_oh[i]),
           .cd_keep(cd_keep[i]),

@@ -34,9 +34,6 @@ module aeg_rqt_cam #(
     input wire wake_valid,
     input wire [BANKSET_W-1:0] wake_bankset,
     output wire [N-1:0] wake_set_hit,
-    input wire rsv_wake_valid,
-    input wire [BANKSET_W-1:0] rsv_wake_bankset,
-    output wire [N-1:0] rsv_wake_set_hit,
     input wire [LINE_W-1:0] wbq_addr,
     output wire [N-1:0] wbq_line
 );
@@ -57,8 +54,6 @@ module aeg_rqt_cam #(
       assign qry_line[i] = qry_region[i] && (addr[REGION_LSB-1:0] == qry_addr[REGION_LSB-1:0]);
       assign qry_set[i] = (addr[REGION_LSB+:BANKSET_W] == qry_addr[REGION_LSB+:BANKSET_W]);
       assign wake_set_hit[i] = wake_valid && (addr[REGION_LSB+:BANKSET_W] == wake_bankset);
-      assign rsv_wake_set_hit[i] = rsv_wake_valid &&
-          (addr[REGION_LSB+:BANKSET_W] == rsv_wake_bankset);
       assign wbq_line[i] = (addr == wbq_addr);
     end
   endgenerate

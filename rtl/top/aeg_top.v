@@ -137,6 +137,8 @@ module aeg_top (
   wire rfa_rsv_wake_valid;
   wire [AEG_BANK_W-1:0] rfa_rsv_wake_bank;
   wire [AEG_SET_W-1:0] rfa_rsv_wake_set;
+  wire rfa_rsv_wake_rd;
+  wire [AEG_RQT_W-1:0] rfa_rsv_wake_id;
 
   // p3 next state
   wire [AEG_OP_W-1:0] rfa_p3_op;
@@ -391,6 +393,8 @@ module aeg_top (
       .rfa_rsv_wake_valid(rfa_rsv_wake_valid),
       .rfa_rsv_wake_bank(rfa_rsv_wake_bank),
       .rfa_rsv_wake_set(rfa_rsv_wake_set),
+      .rfa_rsv_wake_rd(rfa_rsv_wake_rd),
+      .rfa_rsv_wake_id(rfa_rsv_wake_id),
       .biv_slot_freed(biv_slot_freed),
       .rfa_p3_op(rfa_p3_op),
       .rfa_p3_row(rfa_p3_row),
@@ -501,6 +505,8 @@ module aeg_top (
       .rfa_rsv_wake_valid(rfa_rsv_wake_valid),
       .rfa_rsv_wake_bank(rfa_rsv_wake_bank),
       .rfa_rsv_wake_set(rfa_rsv_wake_set),
+      .rfa_rsv_wake_rd(rfa_rsv_wake_rd),
+      .rfa_rsv_wake_id(rfa_rsv_wake_id),
       .biv_slot_freed(biv_slot_freed),
       .rfa_res_valid(rfa_res_valid),
       .rfa_res_type(rfa_res_type),
