@@ -147,20 +147,67 @@ package rfa_model_pkg;
     return e;
   endfunction
 
-  // set reservations, each for one waiting read tracker or for the sweep
+  // set reservations, each for one read tracker or for the sweep, and the
+  // waiting reads and sweeps in arrival order (Filter entries, Set reservations)
   localparam int RSV_N = 4;
+  localparam int WAIT_N = 112;
 
   typedef struct packed {
     logic valid;
+    logic pend;
     logic sweep;
     logic [9:0] key;
     logic [6:0] id;
+    logic swait;
+    logic [31:0] swait_seq;
   } rsv_t;
 
+  typedef struct packed {
+    logic sweep;
+    logic [6:0] id;
+    logic [9:0] key;
+  } rec_t;
+
+  // the state now, and as it stood one and two cycles before
   rsv_t rsv[RSV_N];
+  rec_t wq[$];
+  rsv_t prev_rsv[RSV_N];
+  rec_t prev_wq[$];
+  rsv_t before_rsv[RSV_N];
+  rec_t before_wq[$];
+
+  // record changes and reservation changes of the previous and this cycle
+  bit last_quiet;
+  bit last_rem;
+  rec_t last_rem_rec;
+  bit cyc_rem;
+  rec_t cyc_rem_rec;
+  bit cyc_table;
+  int unsigned swait_count;
+
+  // what the last call changed, for the bench's counts
+  bit ev_take;
+  bit ev_release;
+  bit ev_pass;
+  bit ev_assign;
+  bit ev_free;
+  bit ev_ins;
+  int ev_ahead;
+  rec_t ev_rec;
+  logic [9:0] ev_key;
 
   function automatic void rsv_clear();
     foreach (rsv[i]) rsv[i] = '0;
+    wq.delete();
+    foreach (prev_rsv[i]) prev_rsv[i] = '0;
+    prev_wq.delete();
+    foreach (before_rsv[i]) before_rsv[i] = '0;
+    before_wq.delete();
+    last_quiet = 0;
+    last_rem = 0;
+    cyc_rem = 0;
+    cyc_table = 0;
+    swait_count = 0;
   endfunction
 
   function automatic int rsv_find(logic [9:0] key);
@@ -168,38 +215,212 @@ package rfa_model_pkg;
     return -1;
   endfunction
 
-  // a read is refused when its set is reserved for another waiter
+  // a read is refused when its set is reserved and it is not the holder
   function automatic bit rsv_refuses(logic [9:0] key, logic [6:0] id);
     int i;
     i = rsv_find(key);
-    return i >= 0 && (rsv[i].sweep || rsv[i].id != id);
+    return i >= 0 && (rsv[i].pend || rsv[i].sweep || rsv[i].id != id);
   endfunction
 
   function automatic bit rsv_holds(logic [9:0] key, logic [6:0] id);
     int i;
     i = rsv_find(key);
-    return i >= 0 && !rsv[i].sweep && rsv[i].id == id;
+    return i >= 0 && !rsv[i].pend && !rsv[i].sweep && rsv[i].id == id;
   endfunction
 
-  // taken only when the set has none and one is free
-  function automatic bit rsv_take(logic [9:0] key, bit sweep, logic [6:0] id);
-    if (rsv_find(key) >= 0) return 0;
-    foreach (rsv[i]) begin
-      if (!rsv[i].valid) begin
-        rsv[i].valid = 1'b1;
-        rsv[i].sweep = sweep;
-        rsv[i].key = key;
-        rsv[i].id = sweep ? 7'd0 : id;
-        return 1;
-      end
-    end
-    return 0;
-  endfunction
-
-  function automatic void rsv_release(logic [9:0] key);
+  function automatic bit rsv_sweep_holds(logic [9:0] key);
     int i;
     i = rsv_find(key);
-    if (i >= 0) rsv[i] = '0;
+    return i >= 0 && !rsv[i].pend && rsv[i].sweep;
+  endfunction
+
+  // free slots are kept for the holder that has waited longest for one
+  function automatic bit rsv_slot_bar(logic [9:0] key, bit own);
+    int first;
+    first = -1;
+    foreach (rsv[i])
+      if (rsv[i].valid && rsv[i].swait && (first < 0 || rsv[i].swait_seq < rsv[first].swait_seq)) first = i;
+    if (first < 0) return 0;
+    return !(own && rsv[first].key == key);
+  endfunction
+
+  function automatic bit rec_same(rec_t a, rec_t b);
+    return a.sweep == b.sweep && (a.sweep ? a.key == b.key : a.id == b.id);
+  endfunction
+
+  function automatic int rec_find(rec_t r);
+    foreach (wq[i]) if (rec_same(wq[i], r)) return i;
+    return -1;
+  endfunction
+
+  function automatic void rec_remove(rec_t r);
+    int i;
+    i = rec_find(r);
+    if (i >= 0) wq.delete(i);
+  endfunction
+
+  // oldest record of the set of entry e, and of a set without a reservation,
+  // as the records stood two cycles before
+  function automatic int pick_same(int e);
+    if (!prev_rsv[e].valid) return -1;
+    foreach (prev_wq[i]) if (prev_wq[i].key == prev_rsv[e].key) return i;
+    return -1;
+  endfunction
+
+  function automatic int pick_any();
+    foreach (prev_wq[i]) begin
+      bit cov;
+      cov = 0;
+      foreach (prev_rsv[e]) if (prev_rsv[e].valid && prev_rsv[e].key == prev_wq[i].key) cov = 1;
+      if (!cov) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic int lowest_free();
+    foreach (rsv[i]) if (!rsv[i].valid) return i;
+    return -1;
+  endfunction
+
+  function automatic void rsv_tick_begin();
+    before_rsv = rsv;
+    before_wq = wq;
+    cyc_rem = 0;
+    cyc_table = 0;
+    ev_take = 0;
+    ev_release = 0;
+    ev_pass = 0;
+    ev_assign = 0;
+    ev_free = 0;
+    ev_ins = 0;
+  endfunction
+
+  // the p3 outcome of a way or flush sweep or of a read
+  function automatic void rsv_p3(bit is_swp, logic [6:0] id, logic [9:0] key, bit refused,
+                                 bit retry_pinned, bit retry_slot, bit served, bit swp_pinned,
+                                 bit slot_none);
+    int e;
+    int anyp;
+    bit own;
+    bit held;
+    bit has_rec;
+    bit rel;
+    bit want_take;
+    bit take;
+    bit waiter;
+    rec_t me;
+    me.sweep = is_swp;
+    me.id = is_swp ? 7'd0 : id;
+    me.key = key;
+    e = rsv_find(key);
+    held = e >= 0;
+    own = is_swp ? rsv_sweep_holds(key) : rsv_holds(key, id);
+    has_rec = rec_find(me) >= 0;
+    anyp = pick_any();
+    rel = own && (is_swp ? !swp_pinned : served);
+    want_take = !held && (is_swp ? swp_pinned : retry_pinned);
+    take = want_take && lowest_free() >= 0 && anyp < 0;
+    waiter = !own && !take && (is_swp ? swp_pinned : (refused || retry_pinned));
+
+    if (rel) begin
+      int s;
+      bit ok;
+      s = pick_same(e);
+      ok = s >= 0 && (anyp < 0 || s < anyp) && !(last_rem && rec_same(last_rem_rec, prev_wq[s]));
+      ev_release = 1;
+      ev_key = key;
+      rsv[e].swait = 0;
+      cyc_table = 1;
+      if (ok) begin
+        rsv[e].pend = 0;
+        rsv[e].sweep = prev_wq[s].sweep;
+        rsv[e].id = prev_wq[s].id;
+        rec_remove(prev_wq[s]);
+        cyc_rem = 1;
+        cyc_rem_rec = prev_wq[s];
+        ev_pass = 1;
+        ev_rec = prev_wq[s];
+      end else rsv[e].pend = 1;
+    end else if (own) begin
+      bit cond;
+      cond = is_swp ? (swp_pinned && slot_none) : retry_slot;
+      if (cond && !rsv[e].swait) begin
+        rsv[e].swait = 1;
+        rsv[e].swait_seq = swait_count++;
+      end else if (!cond) rsv[e].swait = 0;
+    end
+
+    if (take) begin
+      int f;
+      f = lowest_free();
+      rsv[f] = '0;
+      rsv[f].valid = 1;
+      rsv[f].sweep = is_swp;
+      rsv[f].key = key;
+      rsv[f].id = id;
+      cyc_table = 1;
+      ev_take = 1;
+      ev_key = key;
+    end
+    if (waiter && !has_rec) begin
+      ev_ahead = wq.size();
+      if (wq.size() < WAIT_N) wq.push_back(me);
+      ev_ins = 1;
+    end
+    if (!own && has_rec && (take || served || (is_swp && !swp_pinned))) begin
+      rec_remove(me);
+      cyc_rem = 1;
+      cyc_rem_rec = me;
+    end
+  endfunction
+
+  // resolution of a pending or free reservation, in cycles without other changes
+  function automatic void rsv_tick_end(bit p2_valid, logic [9:0] p2_key);
+    if (last_quiet && !cyc_rem && !cyc_table) begin
+      int t;
+      int anyp;
+      bit pend;
+      anyp = pick_any();
+      t = -1;
+      foreach (rsv[i]) if (t < 0 && rsv[i].valid && rsv[i].pend) t = i;
+      pend = t >= 0;
+      if (!pend && anyp >= 0) t = lowest_free();
+      if (t >= 0) begin
+        int s;
+        bit same;
+        bit assign_want;
+        logic [9:0] k;
+        s = pend ? pick_same(t) : -1;
+        same = s >= 0 && (anyp < 0 || s < anyp);
+        assign_want = same || anyp >= 0;
+        k = same ? rsv[t].key : (anyp >= 0 ? prev_wq[anyp].key : 10'd0);
+        if (!(assign_want && p2_valid && p2_key == k)) begin
+          cyc_table = 1;
+          if (assign_want) begin
+            rec_t w;
+            w = same ? prev_wq[s] : prev_wq[anyp];
+            rsv[t] = '0;
+            rsv[t].valid = 1;
+            rsv[t].sweep = w.sweep;
+            rsv[t].key = k;
+            rsv[t].id = w.id;
+            rec_remove(w);
+            cyc_rem = 1;
+            cyc_rem_rec = w;
+            ev_assign = 1;
+            ev_rec = w;
+          end else begin
+            rsv[t] = '0;
+            ev_free = 1;
+          end
+        end
+      end
+    end
+    last_quiet = !cyc_rem && !cyc_table;
+    last_rem = cyc_rem;
+    last_rem_rec = cyc_rem_rec;
+    prev_rsv = before_rsv;
+    prev_wq = before_wq;
   endfunction
 
 endpackage

@@ -540,9 +540,9 @@
     do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(2, 120, 2, 0), 20), r);
     expect_(!r.retry && !r.hit && r.way == 0, "holder allocates the freed way");
 
-    // released: the old region now misses and its reader waits in turn
+    // passed to the first refused read: the old region now misses and its reader waits in turn
     do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(1, 120, 2, 1), 11), r);
-    expect_(r.retry && !r.hit, "next waiter");
+    expect_(r.retry && !r.hit, "next holder finds the way pinned");
     do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(2, 120, 2, 1), 21), r);
     expect_(r.retry && !r.hit, "hit on the new entry refused");
     retire_all();
@@ -552,8 +552,32 @@
     retire_line(A(1, 120, 2, 1));
     settle();
     do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(1, 120, 2, 2), 22), r);
-    expect_(r.hit, "hits pass once the holder is served");
+    expect_(r.retry && !r.hit, "a new read is refused while reads wait");
+
+    // the refused reads are served in the order they were first refused
+    begin
+      int ids[4] = '{12, 30, 21, 22};
+      logic [41:0] las[4];
+      las = '{A(1, 120, 2, 2), A(3, 120, 2, 0), A(2, 120, 2, 1), A(1, 120, 2, 2)};
+      for (int k = 0; k < 4; k++) begin
+        retire_all();
+        for (int j = 0; j < 4; j++) free_slot(j);
+        settle();
+        if (k < 3) begin
+          do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, las[k+1], ids[k+1]), r);
+          expect_(r.retry && !r.hit, $sformatf("waiter %0d refused before waiter %0d", ids[k+1], ids[k]));
+        end
+        do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, las[k], ids[k]), r);
+        expect_(!r.retry, $sformatf("waiter %0d served in its turn", ids[k]));
+      end
+    end
     retire_all();
+    for (int j = 0; j < 4; j++) free_slot(j);
+    settle();
+    do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(1, 120, 2, 3), 23), r);
+    expect_(!r.retry, "reads pass once every waiter is served");
+    retire_all();
+    for (int j = 0; j < 4; j++) free_slot(j);
     settle();
 
     // four reservations at most, a fifth waiting set takes none
@@ -577,7 +601,14 @@
       if (r.vic_valid) free_slot(r.vic_slot);
       settle();
     end
+
+    // the first release with no waiter of its set goes to the waiter of the fifth set
+    do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(3, 134, 0, 0), 62), r);
+    expect_(r.retry && !r.hit, "fifth set reserved for its waiter");
+    do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(2, 134, 0, 0), 54), r);
+    expect_(!r.retry, "waiter of the fifth set served");
     retire_all();
+    for (int k = 0; k < 4; k++) free_slot(k);
     settle();
     cfg_way_mask <= 8'hFF;
     wait_cycles(2);
@@ -613,7 +644,15 @@
     do_op(CH_SWP, mk_op(AEG_OP_SWP_WAY, A(0, 140, 3, 0)), r);
     expect_(!r.swp_pinned && r.vic_valid && r.vic_region == {26'(1 + w7), 8'd140, 2'd3}, "sweep revisit evicts");
     do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(1 + w0, 140, 3, 1), 6), r);
-    expect_(r.hit && !r.retry, "reads pass once the sweep is done");
+    expect_(r.retry && !r.hit, "passed to the first refused read");
+    for (int k = 0; k < 4; k++) free_slot(k);
+    settle();
+    do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(1 + w7, 140, 3, 1), 5), r);
+    expect_(!r.retry && !r.park, "first refused read served");
+    for (int k = 0; k < 4; k++) free_slot(k);
+    settle();
+    do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(1 + w0, 140, 3, 1), 6), r);
+    expect_(!r.retry && !r.park, "second refused read served");
     retire_all();
     settle();
     cfg_way_mask <= 8'hFF;
@@ -712,6 +751,35 @@
     parked.delete();
     cfg_way_mask <= 8'hFF;
     if (n_rsv_take == 0) fail("vacuous", "no reservation taken");
+    check_wait_bound();
+  endtask
+
+  // every read that waited with a record is served within (n + 2) * H, where n
+  // records were ahead of it and H = L + 2B + (R + 2)T + 8V (Filter entries,
+  // Passing on), from the figures this bench gave the design
+  task automatic check_wait_bound();
+    longint h;
+    longint worst;
+    real ratio;
+    h = fig_l + 2 * fig_b + (RSV_N + 2) * fig_t + AEG_WAYS * fig_v;
+    ratio = 0.0;
+    worst = 0;
+    foreach (wait_log[i]) begin
+      longint bound;
+      bound = longint'(wait_log[i].ahead + 2) * h;
+      if (real'(wait_log[i].cycles) / real'(bound) > ratio) begin
+        ratio = real'(wait_log[i].cycles) / real'(bound);
+        worst = i;
+      end
+      if (wait_log[i].cycles > bound)
+        fail("starve.bound", $sformatf("read of tag %0d waited %0d cycles with %0d ahead, bound %0d",
+                                       wait_log[i].tag, wait_log[i].cycles, wait_log[i].ahead, bound));
+    end
+    if (wait_log.size() == 0) fail("vacuous", "no waiting read served");
+    else
+      $display("waiting bound L=%0d B=%0d T=%0d V=%0d H=%0d waits=%0d closest %0d cycles with %0d ahead (%.3f of the bound)",
+               fig_l, fig_b, fig_t, fig_v, h, wait_log.size(), wait_log[worst].cycles,
+               wait_log[worst].ahead, ratio);
   endtask
 
   // with every candidate tied, the victim pointer has to move between replacements
@@ -871,8 +939,16 @@
     for (int k = 0; k < 4; k++) free_slot(k);
     settle();
     do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(3, 120, 2, 0), 30), r);
+    expect_(r.retry && !r.hit, "passed to the read refused first");
+    do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(1, 120, 2, 1), 11), r);
     expect_(!r.retry && r.way == 0, "second holder allocates");
     expect_(rsv_wake_cyc.size() == 2, "second release wake");
+    retire_all();
+    for (int k = 0; k < 4; k++) free_slot(k);
+    settle();
+    do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(3, 120, 2, 0), 30), r);
+    expect_(!r.retry && r.way == 0, "third holder allocates");
+    expect_(rsv_wake_cyc.size() == 3, "third release wake");
     retire_all();
     for (int k = 0; k < 4; k++) free_slot(k);
     settle();

@@ -56,6 +56,8 @@ module tb_rfa;
   logic rfa_rsv_wake_valid;
   logic [1:0] rfa_rsv_wake_bank;
   logic [7:0] rfa_rsv_wake_set;
+  logic rfa_rsv_wake_rd;
+  logic [6:0] rfa_rsv_wake_id;
 
   logic [66:0] rfa_p3_op;
   logic [767:0] rfa_p3_row;
@@ -142,6 +144,8 @@ module tb_rfa;
       .rfa_rsv_wake_valid(rfa_rsv_wake_valid),
       .rfa_rsv_wake_bank(rfa_rsv_wake_bank),
       .rfa_rsv_wake_set(rfa_rsv_wake_set),
+      .rfa_rsv_wake_rd(rfa_rsv_wake_rd),
+      .rfa_rsv_wake_id(rfa_rsv_wake_id),
       .rfa_p3_op(rfa_p3_op),
       .rfa_p3_row(rfa_p3_row),
       .rfa_p3_hit(rfa_p3_hit),
@@ -370,6 +374,31 @@ module tb_rfa;
   longint rsv_bound;
   int n_rsv_take;
   int n_rsv_release;
+  int n_rsv_pass;
+  int n_rsv_assign;
+  int n_rsv_free;
+  int n_slot_bar;
+  longint wait_first[int];
+  int wait_ahead[int];
+  int wait_ahead_max;
+  longint rec_wait_max;
+  typedef struct {
+    longint cycles;
+    int ahead;
+    int tag;
+  } wait_t;
+  wait_t wait_log[$];
+
+  // figures of the waiting bound as this bench sets them: tracker life after
+  // lookup, slot busy time, re-entry time and sweep revisit interval
+  longint trk_start[TRK_N];
+  longint slot_start[4];
+  longint reenter_from[int];
+  longint swp_res_cyc;
+  longint fig_l;
+  longint fig_b;
+  longint fig_t;
+  longint fig_v;
   int n_refused;
   longint rsv_hold_max;
   longint read_wait_max;
@@ -409,6 +438,8 @@ module tb_rfa;
   // release wake the model expects in this cycle
   bit rsv_wake_exp;
   logic [9:0] rsv_wake_exp_key;
+  bit rsv_wake_exp_rd;
+  logic [6:0] rsv_wake_exp_id;
   longint rsv_wake_cyc[$];
   logic [9:0] rsv_wake_key[$];
 
@@ -664,6 +695,7 @@ module tb_rfa;
     int min_cnt;
     bit has_inv;
     bit exp_retry;
+    logic [3:0] free;
     self = socket_id;
     b = la_bank(r.addr);
     s = la_set(r.addr);
@@ -675,6 +707,7 @@ module tb_rfa;
           $sformatf("%s set reserved for another waiter, got retry %0d park %0d hit %0d", tag,
                     rfa_res_retry, rfa_res_park_slot, rfa_res_hit));
       chk(!rfa_res_vic_valid, "read.refused", $sformatf("%s refused read moved a victim", tag));
+      rsv_read(r, 1, 0, 0, 0);
       note_wait(r, 0);
       return;
     end
@@ -685,6 +718,7 @@ module tb_rfa;
           $sformatf("%s hit Unknown way %0d while learning (mask %b), got retry %0d park %0d", tag, h,
                     r.learn, rfa_res_retry, rfa_res_park_slot));
       chk(!rfa_res_vic_valid, "read.learn_wait", $sformatf("%s waiting read moved a victim", tag));
+      rsv_read(r, 0, 0, 0, 0);
       note_wait(r, 0);
       return;
     end
@@ -699,6 +733,7 @@ module tb_rfa;
       n_sset++;
       filt[b][s][h].pres[li] = 1'b1;
       add_tracker(r.addr, 3'(h), e.st == AEG_RS_UNK);
+      rsv_read(r, 0, 0, 0, 1);
       note_served(r);
       return;
     end
@@ -709,12 +744,14 @@ module tb_rfa;
           $sformatf("%s region held by slot %0d, got park %0d retry %0d", tag, r.slot_idx,
                     rfa_res_park_slot, rfa_res_retry));
       chk(!rfa_res_vic_valid, "read.park", $sformatf("%s parked read moved a victim", tag));
+      rsv_read(r, 0, 0, 0, 0);
       note_wait(r, 1);
       return;
     end
     chk(!rfa_res_park_slot, "read.park", $sformatf("%s park_slot without a slot", tag));
 
-    // replacement rules
+    // replacement rules, with the free slots kept for the first holder waiting for one
+    free = rsv_slot_bar(set_key(r.addr), rsv_holds(set_key(r.addr), r.id)) ? 4'b0 : r.free_eff;
     cand = r.way_mask & ~r.pin;
     has_inv = 0;
     min_cnt = 65;
@@ -724,20 +761,22 @@ module tb_rfa;
         else if (popcount(filt[b][s][w].pres) < min_cnt) min_cnt = popcount(filt[b][s][w].pres);
       end
     end
-    exp_retry = (cand == 0) || (!has_inv && min_cnt > 0 && r.free_eff == 0);
+    exp_retry = (cand == 0) || (!has_inv && min_cnt > 0 && free == 0);
     if (exp_retry) begin
       n_retry++;
       chk(rfa_res_retry, "read.retry",
-          $sformatf("%s expected Retry (cand %b free %b), got way %0d", tag, cand, r.free_eff, rfa_res_way));
+          $sformatf("%s expected Retry (cand %b free %b), got way %0d", tag, cand, free, rfa_res_way));
       chk(!rfa_res_vic_valid, "read.retry", $sformatf("%s retry with a victim", tag));
-      if (cand == 0) take_rsv(set_key(r.addr), 0, r.id);
+      if (cand != 0 && free == 0 && r.free_eff != 0) n_slot_bar++;
+      rsv_read(r, 0, cand == 0, cand != 0, 0);
       note_wait(r, 0);
       return;
     end
     if (rfa_res_retry) begin
       fail("read.retry", $sformatf("%s unexpected Retry (cand %b inv %0d min %0d free %b pin %b mask %b)",
-                                   tag, cand, has_inv, min_cnt, r.free_eff, r.pin, r.way_mask));
+                                   tag, cand, has_inv, min_cnt, free, r.pin, r.way_mask));
       n_retry++;
+      rsv_read(r, 0, 0, 0, 0);
       note_wait(r, 0);
       return;
     end
@@ -759,8 +798,8 @@ module tb_rfa;
         n_vic++;
         if (!rfa_res_vic_valid) fail("read.victim", $sformatf("%s victim with lines not moved to a slot", tag));
         else begin
-          chk(r.free_eff[rfa_res_vic_slot], "read.vic_slot",
-              $sformatf("%s victim slot %0d not free (free %b)", tag, rfa_res_vic_slot, r.free_eff));
+          chk(free[rfa_res_vic_slot], "read.vic_slot",
+              $sformatf("%s victim slot %0d not free (free %b)", tag, rfa_res_vic_slot, free));
           chk(rfa_res_vic_region == entry_region(v, s, b), "read.vic_region",
               $sformatf("%s vic region %h exp %h", tag, rfa_res_vic_region, entry_region(v, s, b)));
           chk(rfa_res_vic_pres == v.pres, "read.vic_pres",
@@ -769,6 +808,7 @@ module tb_rfa;
           slot[rfa_res_vic_slot].region = entry_region(v, s, b);
           slot[rfa_res_vic_slot].pres = v.pres;
           slot_end[rfa_res_vic_slot] = auto_free ? cyc + urange(4, slot_life_max) : -1;
+          slot_start[rfa_res_vic_slot] = cyc;
         end
       end else begin
         if (v.st != AEG_RS_INV) n_drop++;
@@ -779,34 +819,74 @@ module tb_rfa;
       filt[b][s][w].tag = la_tag(r.addr);
       filt[b][s][w].pres[li] = 1'b1;
       add_tracker(r.addr, 3'(w), 1'b1);
+      rsv_read(r, 0, 0, 0, 1);
       note_served(r);
     end
   endfunction
 
-  // reservations taken and released by the model, with their holding times
-  function automatic void take_rsv(logic [9:0] key, bit sweep, logic [6:0] id);
-    if (rsv_take(key, sweep, id)) begin
+  // reservation changes of the model, with holding times and waiting times
+  function automatic void rsv_read(op_rec_t r, bit refused, bit pinned, bit slot, bit served);
+    rsv_p3(0, r.id, set_key(r.addr), refused, pinned, slot, served, 0, 0);
+    rsv_note(r.id, 0);
+  endfunction
+
+  function automatic void rsv_note(logic [6:0] id, bit sweep);
+    if (ev_take) begin
       n_rsv_take++;
-      rsv_since[int'(key)] = cyc;
+      rsv_since[int'(ev_key)] = cyc;
+    end
+    if (ev_release) begin
+      longint held;
+      n_rsv_release++;
+      rsv_wake_exp = 1;
+      rsv_wake_exp_key = ev_key;
+      rsv_wake_exp_rd = ev_pass && !ev_rec.sweep;
+      rsv_wake_exp_id = ev_pass ? ev_rec.id : 7'd0;
+      if (rsv_since.exists(int'(ev_key))) begin
+        held = cyc - rsv_since[int'(ev_key)];
+        if (held > rsv_hold_max) rsv_hold_max = held;
+        rsv_since.delete(int'(ev_key));
+      end
+    end
+    if (ev_pass) begin
+      n_rsv_pass++;
+      rsv_since[int'(ev_key)] = cyc;
+    end
+    if (ev_ins && !sweep) begin
+      wait_first[int'(id)] = cyc;
+      wait_ahead[int'(id)] = ev_ahead;
+      if (ev_ahead > wait_ahead_max) wait_ahead_max = ev_ahead;
     end
   endfunction
 
-  function automatic void release_rsv(logic [9:0] key);
-    longint held;
-    rsv_release(key);
-    n_rsv_release++;
-    rsv_wake_exp = 1;
-    rsv_wake_exp_key = key;
-    if (rsv_since.exists(int'(key))) begin
-      held = cyc - rsv_since[int'(key)];
-      if (held > rsv_hold_max) rsv_hold_max = held;
-      rsv_since.delete(int'(key));
+  // resolution of pending and free reservations at the end of the cycle
+  function automatic void rsv_resolve();
+    bit p2_valid;
+    logic [9:0] p2_key;
+    p2_valid = inflight.exists(cyc - 3) && !inflight[cyc - 3].cancelled;
+    p2_key = p2_valid ? inflight[cyc - 3].addr[15:6] : 10'd0;
+    rsv_tick_end(p2_valid, p2_key);
+    if (ev_assign) begin
+      n_rsv_assign++;
+      rsv_wake_exp = 1;
+      rsv_wake_exp_key = ev_rec.key;
+      rsv_wake_exp_rd = !ev_rec.sweep;
+      rsv_wake_exp_id = ev_rec.id;
+      rsv_since[int'(ev_rec.key)] = cyc;
     end
+    if (ev_free) n_rsv_free++;
   endfunction
 
   // a read that hit or allocated
   function automatic void note_served(op_rec_t r);
-    if (rsv_holds(set_key(r.addr), r.id)) release_rsv(set_key(r.addr));
+    if (wait_first.exists(int'(r.id))) begin
+      longint w;
+      w = cyc - wait_first[int'(r.id)];
+      wait_log.push_back('{w, wait_ahead[int'(r.id)], la_tag(r.addr)});
+      if (w > rec_wait_max) rec_wait_max = w;
+      wait_first.delete(int'(r.id));
+      wait_ahead.delete(int'(r.id));
+    end
     if (starve_mode && id_busy[r.id]) begin
       if (cyc - id_since[r.id] > read_wait_max) begin
         read_wait_max = cyc - id_since[r.id];
@@ -820,6 +900,7 @@ module tb_rfa;
   // release, or after 128 to 256 cycles, and at once if an event came in flight
   function automatic void note_wait(op_rec_t r, bit slot_park);
     park_t p;
+    if (starve_mode) reenter_from[int'(r.id)] = cyc;
     if (!reenter) return;
     if (!starve_mode && parked.size() >= 64 && !rsv_holds(set_key(r.addr), r.id)) return;
     p.op = mk_op(r.typ, r.addr, r.id, r.soc);
@@ -836,6 +917,7 @@ module tb_rfa;
     bit pinned_any;
     int movers;
     int mover;
+    logic [3:0] free;
     self = socket_id;
     b = la_bank(r.addr);
     s = la_set(r.addr);
@@ -854,6 +936,7 @@ module tb_rfa;
       if (r.pin == 0) chk(!rfa_res_swp_pinned, "swp.depart", $sformatf("%s swp_pinned with no pin", tag));
       return;
     end
+    free = rsv_slot_bar(set_key(r.addr), rsv_sweep_holds(set_key(r.addr))) ? 4'b0 : r.free_eff;
     pinned_any = 0;
     movers = 0;
     mover = -1;
@@ -870,12 +953,12 @@ module tb_rfa;
       end
     end
     if (movers > 1) fail("model", $sformatf("%s sweep with %0d victims is not predictable", tag, movers));
-    if (movers == 1 && r.free_eff != 0) begin
+    if (movers == 1 && free != 0) begin
       entry_t v;
       v = filt[b][s][mover];
       if (!rfa_res_vic_valid) fail("swp.victim", $sformatf("%s sweep victim in way %0d not moved", tag, mover));
       else begin
-        chk(r.free_eff[rfa_res_vic_slot], "swp.vic_slot", $sformatf("%s victim slot %0d not free", tag, rfa_res_vic_slot));
+        chk(free[rfa_res_vic_slot], "swp.vic_slot", $sformatf("%s victim slot %0d not free", tag, rfa_res_vic_slot));
         chk(rfa_res_vic_region == entry_region(v, s, b), "swp.vic_region",
             $sformatf("%s vic region %h exp %h", tag, rfa_res_vic_region, entry_region(v, s, b)));
         chk(rfa_res_vic_pres == v.pres, "swp.vic_pres", $sformatf("%s vic pres mismatch", tag));
@@ -883,6 +966,7 @@ module tb_rfa;
         slot[rfa_res_vic_slot].region = entry_region(v, s, b);
         slot[rfa_res_vic_slot].pres = v.pres;
         slot_end[rfa_res_vic_slot] = auto_free ? cyc + urange(4, slot_life_max) : -1;
+        slot_start[rfa_res_vic_slot] = cyc;
         n_vic++;
       end
       filt[b][s][mover] = '0;
@@ -892,14 +976,11 @@ module tb_rfa;
     end
     chk(rfa_res_swp_pinned == pinned_any, "swp.pinned",
         $sformatf("%s got swp_pinned %0d exp %0d (pin %b)", tag, rfa_res_swp_pinned, pinned_any, r.pin));
-    begin
-      int i;
-      i = rsv_find(set_key(r.addr));
-      if (pinned_any) take_rsv(set_key(r.addr), 1, 0);
-      else if (i >= 0 && rsv[i].sweep) release_rsv(set_key(r.addr));
-    end
+    rsv_p3(1, r.id, set_key(r.addr), 0, 0, 0, 0, pinned_any, free == 0);
+    rsv_note(r.id, 1);
     if (swp_drive && r.seq == swp_seq) begin
       n_swp_visits++;
+      swp_res_cyc = cyc;
       swp_wait = 0;
       if (pinned_any) swp_due = cyc + 32;
       else begin
@@ -921,6 +1002,7 @@ module tb_rfa;
         trk[k].learn = learn;
         trk[k].merging = 1'b0;
         trk_end[k] = auto_retire ? cyc + urange(trk_life_min, trk_life_max) : -1;
+        trk_start[k] = cyc;
         return;
       end
     end
@@ -975,6 +1057,8 @@ module tb_rfa;
       filt_clear();
       rsv_clear();
       rsv_since.delete();
+      wait_first.delete();
+      wait_ahead.delete();
       parked.delete();
       last_acc_cyc = -10;
       cyc++;
@@ -1061,6 +1145,7 @@ module tb_rfa;
 
     // result bus
     rsv_wake_exp = 0;
+    rsv_tick_begin();
     if (rfa_res_valid) begin
       if (!inflight.exists(cyc - 4)) fail("res.timing", $sformatf("result with no op accepted 4 cycles before (addr %h)", rfa_res_addr));
       else if (inflight[cyc - 4].cancelled) fail("res.cancel", $sformatf("seq=%0d cancelled op has a result", inflight[cyc - 4].seq));
@@ -1077,6 +1162,7 @@ module tb_rfa;
     end
 
     // a released reservation wakes its set in the result cycle of the op that released it
+    rsv_resolve();
     if (rfa_rsv_wake_valid) begin
       n_rsv_wake++;
       rsv_wake_cyc.push_back(cyc);
@@ -1085,9 +1171,12 @@ module tb_rfa;
       ev_txt.push_back($sformatf("release(%h)", {rfa_rsv_wake_set, rfa_rsv_wake_bank}));
     end
     if (rfa_rsv_wake_valid != rsv_wake_exp ||
-        (rsv_wake_exp && {rfa_rsv_wake_set, rfa_rsv_wake_bank} != rsv_wake_exp_key))
-      fail("rsv_wake", $sformatf("release wake %0d set %h, model %0d set %h", rfa_rsv_wake_valid,
-                                 {rfa_rsv_wake_set, rfa_rsv_wake_bank}, rsv_wake_exp, rsv_wake_exp_key));
+        (rsv_wake_exp && ({rfa_rsv_wake_set, rfa_rsv_wake_bank} != rsv_wake_exp_key ||
+                          rfa_rsv_wake_rd != rsv_wake_exp_rd ||
+                          (rsv_wake_exp_rd && rfa_rsv_wake_id != rsv_wake_exp_id))))
+      fail("rsv_wake", $sformatf("release wake %0d set %h read %0d id %0d, model %0d set %h read %0d id %0d",
+                                 rfa_rsv_wake_valid, {rfa_rsv_wake_set, rfa_rsv_wake_bank}, rfa_rsv_wake_rd,
+                                 rfa_rsv_wake_id, rsv_wake_exp, rsv_wake_exp_key, rsv_wake_exp_rd, rsv_wake_exp_id));
     if (rsv_wake_exp) begin
       for (longint t = cyc - 3; t < cyc; t++)
         if (inflight.exists(t) && inflight[t].addr[15:6] == rsv_wake_exp_key) inflight[t].wake = 1;
@@ -1130,6 +1219,13 @@ module tb_rfa;
           (rsv_wake_exp && rsv_wake_exp_key == op[19:10]);
       inflight[cyc] = r;
       res_log[r.seq].acc = cyc;
+      // re-entry times and sweep revisit intervals, for the waiting bound
+      if (starve_mode && is_read(r.typ) && reenter_from.exists(int'(r.id))) begin
+        if (cyc - reenter_from[int'(r.id)] > fig_t) fig_t = cyc - reenter_from[int'(r.id)];
+        reenter_from.delete(int'(r.id));
+      end
+      if (swp_drive && r.ch == CH_SWP && swp_res_cyc >= 0 && cyc - swp_res_cyc > fig_v)
+        fig_v = cyc - swp_res_cyc;
       last_acc_cyc = cyc;
       last_acc_set = op[19:10];
       ch_valid[hs_ch] <= 1'b0;
@@ -1149,8 +1245,14 @@ module tb_rfa;
     end
 
     // tracker retirements and slot releases that were driven in this cycle
-    if (wake_drive) trk[wake_trk].valid = 1'b0;
-    if (freed_drive) slot[freed_slot_drive].valid = 1'b0;
+    if (wake_drive) begin
+      trk[wake_trk].valid = 1'b0;
+      if (cyc - trk_start[wake_trk] > fig_l) fig_l = cyc - trk_start[wake_trk];
+    end
+    if (freed_drive) begin
+      slot[freed_slot_drive].valid = 1'b0;
+      if (cyc - slot_start[freed_slot_drive] > fig_b) fig_b = cyc - slot_start[freed_slot_drive];
+    end
     for (int k = 0; k < 4; k++) free_mask_q[k] <= !slot[k].valid;
 
     // a learning tracker of the starvation test merges before it retires, as
@@ -1205,7 +1307,7 @@ module tb_rfa;
       foreach (parked[i]) begin
         if (cyc >= parked[i].due || biv_slot_freed ||
             (!parked[i].slot && rqt_wake_valid && {rqt_wake_set, rqt_wake_bank} == parked[i].key) ||
-            (!parked[i].slot && rsv_wake_exp && rsv_wake_exp_key == parked[i].key))
+            (!parked[i].slot && rsv_wake_exp && rsv_wake_exp_rd && rsv_wake_exp_id == parked[i].op[52:46]))
           void'(push(CH_RPL, parked[i].op));
         else keep.push_back(parked[i]);
       end
@@ -1537,6 +1639,11 @@ module tb_rfa;
     hot_n = 0;
     waiter_pm = 0;
     rsv_bound = 0;
+    swp_res_cyc = -1;
+    fig_l = 0;
+    fig_b = 0;
+    fig_t = 0;
+    fig_v = 0;
     swp_drive = 0;
     swp_wait = 0;
     swp_done = 0;
@@ -1578,6 +1685,8 @@ module tb_rfa;
     $display("reservations taken=%0d released=%0d release_wakes=%0d refused_reads=%0d learn_waits=%0d longest_hold=%0d longest_read_wait=%0d (tag %0d)",
              n_rsv_take, n_rsv_release, n_rsv_wake, n_refused, n_learn_wait, rsv_hold_max, read_wait_max,
              read_wait_tag);
+    $display("passing passed=%0d assigned=%0d freed=%0d slot_bars=%0d longest_record_wait=%0d most_ahead=%0d",
+             n_rsv_pass, n_rsv_assign, n_rsv_free, n_slot_bar, rec_wait_max, wait_ahead_max);
     if (errors == 0) $display("PASS %s seed=%0d results=%0d rows=%0d", test_name, seed, n_res, n_rows_checked);
     else begin
       foreach (err_kind[k]) $display("  %s: %0d", k, err_kind[k]);
