@@ -727,44 +727,122 @@ Set reservations
 New reads that hit can keep every active way of a set pinned for as long as
 they keep coming, and a read that needs a way there, or a sweep that must
 remove a pinned entry, would then wait without end. The filter therefore
-reserves such a set for the first waiter and refuses the other local reads of
-the set until that waiter is served. There are 4 reservations. Each holds a
-bank and set, and either the requester tracker of a read (the op's id field)
-or the sweep.
+reserves such a set for one waiter at a time and refuses the other local
+reads of the set. There are 4 reservations. Each holds a bank and set, and
+either the requester tracker of a read (the op's id field) or the sweep. A
+released reservation that has not yet been passed on is pending.
 
 1. A read that gets Retry because every active way of its set is pinned takes
    a free reservation for the set, for its tracker.
 2. A way or flush sweep op that must revisit its set takes a free reservation
    for the set, for the sweep.
-3. A read of a reserved set from any tracker but the holder gets Retry. The
-   refusal comes before the slot and hit checks, so the read changes nothing,
-   pins nothing and reports no hit.
+3. A read of a reserved set from any tracker but the holder gets Retry, and so
+   does every read of a set whose reservation is pending. The refusal comes
+   before the slot and hit checks, so the read changes nothing, pins nothing
+   and reports no hit.
 4. The holder's reads are looked up as usual. A read reservation is released
    when a read of the holder hits or allocates. A sweep reservation is
-   released when a sweep op of the set does not have to revisit it. A release
-   is a wake event for the set, so reads refused meanwhile re-enter at once.
-5. A reservation is taken only when the set holds none. When all 4 are in use
-   the Retry takes none.
+   released when a sweep op of the set does not have to revisit it.
+5. A reservation is taken only when the set holds none, one is free, and no
+   read or sweep waits in a set that holds none (Passing on). A read or sweep
+   that takes none becomes a waiter instead.
 
 Snoops, evictions, merges and departure sweeps are never refused and take no
 reservation. A replayed read sends its request again without a lookup, so it
-keeps its pin and is not refused either. Reservations are taken and released
-in P3 in pipeline order, so every read whose P2 comes after that P3 sees the
-change.
+keeps its pin and is not refused either. Reservations are taken, released and
+passed on in P3 in pipeline order, so every read whose P2 comes after that P3
+sees the change.
+
+Passing on
+~~~~~~~~~~
+
+The filter keeps a record of each waiter in arrival order, 112 records in
+all. A read becomes a waiter when it is refused by a reservation, or when it
+gets Retry because every active way of its set is pinned and it takes no
+reservation. A way or flush sweep op becomes a waiter when it must revisit
+its set and takes no reservation. Each tracker, and the sweep in each set,
+has at most one record, made at its first such result, so a waiter keeps its
+place while it re-enters. The record is removed when the read hits or
+allocates, when the sweep op no longer has to revisit the set, or when the
+waiter takes or is passed a reservation. A holder has no record.
+
+When a reservation is released, it passes in the same P3 to the oldest
+record of its set, whose tracker or sweep becomes the holder. When there is
+no such record, when a record of a set without a reservation is older, or
+when the op of the cycle before removed that record, the reservation is left
+pending. The pass sees the records and reservations as they stood two cycles
+before the release.
+
+A pending reservation, and a free reservation while a record of a set
+without a reservation exists, is resolved in the first cycle in which neither
+the op in P3 nor the cycle before changed a record or a reservation, and in
+which the op in P2 is not of the set that the resolution would name. It
+passes to the older of the oldest record of its own set and the oldest record
+of a set without a reservation, and in the second case it then holds that
+record's set. A pending reservation with neither is freed. Pending
+reservations are resolved first, the lowest one first, one per cycle.
+
+A release, a pass and a resolution pulse ``rfa_rsv_wake_*`` in the next
+cycle with the set of the reservation and, when a read tracker now holds it,
+that tracker (Requester and filter). Only that tracker re-enters at once.
+The other waiters of the set stay parked, because they would be refused.
+
+While a holder waits for a back-invalidation slot, free slots are kept for
+the holder that began to wait first: only the victim of that holder's op may
+take one. A read holder waits for a slot from a result with Retry because its
+victim has presence bits and no slot is free to it, and a sweep holder from
+a result that must revisit the set while no slot is free to it. The wait
+ends at the holder's next result without that condition, or at its release.
+
+Waiting bound
+~~~~~~~~~~~~~
 
 While a set is reserved, only the holder can add a pin to it. The trackers
-that pinned its ways when the reservation was taken have all looked up, and
-complete without any lookup of their own, so they retire. A read that holds
-the reservation is therefore served at its first lookup after the last of
-them has retired, provided a slot is free when its victim has presence bits.
-That retirement is a wake event for the set, so the read re-enters without
-waiting for the 256-cycle limit. A sweep likewise finishes the set within one
-revisit per remaining entry with presence bits after that retirement, under
-the same slot condition. A holder that hits an Unknown entry waits for the
-tracker whose lookup found it (Reads), which has also looked up already. The
-bound covers the holder only. Other reads of the set re-enter at the release
-and then compete again, so a steady stream of misses to one set can delay
-them over several reservations.
+that pinned its ways when the reservation was passed or taken have all
+looked up, and complete without any lookup of their own, so they retire. The
+bound uses the figures below.
+
+.. list-table:: Figures of the waiting bound
+   :header-rows: 1
+
+   * - Figure
+     - Meaning
+   * - R
+     - Reservations, 4
+   * - S
+     - Back-invalidation slots, 4
+   * - W
+     - Ways, 8
+   * - L
+     - Longest time that a read tracker stays outstanding after its lookup
+   * - B
+     - Longest time that a back-invalidation slot stays busy
+   * - T
+     - Longest time from a result with Retry or park to the next lookup of
+       that read. With no wake event the requester re-enters the read within
+       256 cycles, plus the wait for ``rqt_rpl``, which is at most 17 cycles
+       for each read that re-enters ahead of it.
+   * - V
+     - Longest interval between two visits of a set that a sweep must
+       revisit
+
+A holder keeps its reservation for at most H = L + ceil(R/S) B + B +
+(R + 2) T + W V cycles. Its pins retire within L. It waits at most ceil(R/S)
+B for a slot, because every holder that began to wait before it takes one
+slot, and at most B for a slot that holds its own region. Each of its
+re-entries takes at most T, and a sweep evicts at least one entry with
+presence bits per visit. A holder that hits an Unknown entry waits for the
+tracker whose lookup found it, which has looked up already.
+
+A waiter with n records ahead of it when its record was made is served
+within (n + 2) H. Every reservation that is passed on or resolved while it
+waits goes to an older record or to it, each record ahead and each holder of
+its set when it arrived keeps a reservation for at most H, and no read takes
+a reservation while it waits in a set without one. Because there are at most
+111 records ahead, a read of a pinned set is served within 113 H. The
+resolution of a pending reservation adds the cycles in which records or
+reservations change, each of which serves a waiter, records one or moves a
+reservation.
 
 Back-invalidation
 -----------------
@@ -1194,7 +1272,8 @@ cycle between.
      - The read's region is held by a back-invalidation slot. The read must
        wait for a slot to free.
    * - ``rfa_res_wake``
-     - A wake event for this op's set, or a slot release, happened while the
+     - A wake event for this op's set (a retirement on ``rqt_wake_*`` or a
+       pulse on ``rfa_rsv_wake_*``), or a slot release, happened while the
        op was in flight. A read that got Retry re-enters at once.
    * - ``rfa_res_sset``
      - Snoop set of a read (socket mask)
@@ -1221,8 +1300,12 @@ when such a tracker found the entry Unknown or allocated it. ``rqt_line_busy_p2`
 read tracker of the P2 op's line has looked up and not retired.
 ``rqt_region_busy_p2`` is high when any tracker is allocated in the P2 op's
 region. ``rqt_wake_*`` pulses for one cycle with the bank and set of a read
-tracker that retires after having recorded a way, and ``rfa_rsv_wake_*`` with
-the bank and set of a released set reservation. ``rqt_epoch_active[e]`` is
+tracker that retires after having recorded a way. ``rfa_rsv_wake_valid``
+pulses for one cycle with ``rfa_rsv_wake_bank`` and ``rfa_rsv_wake_set`` of a
+set reservation that was released, passed on or resolved (Filter entries,
+Passing on). ``rfa_rsv_wake_rd`` is then high when a read tracker now holds
+it, and ``rfa_rsv_wake_id`` names that tracker, which re-enters at once if it
+is parked. ``rqt_epoch_active[e]`` is
 high while a tracker that sampled epoch e is allocated. ``rqt_read_active`` is
 high while any read tracker is allocated. A read that got Retry or park
 re-enters on ``rqt_rpl`` with its own tracker in the id field, which is how a

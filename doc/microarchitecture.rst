@@ -165,18 +165,70 @@ victim is held as taken for three cycles, until ``biv_free_mask`` shows it
 busy. On an allocation the replacement pointer moves to the way after the one
 allocated.
 
-The set reservations are a four-entry table (``aeg_rfa_rsv``) of bank and set,
-holder tracker and a sweep bit. A read is compared with every entry in P2, and
-the refusal is registered for P3, where the replacement logic turns it into
-Retry with no hit and no allocation. The P2 compare is exact because only ops
-of the same set change its entry, and those are two cycles apart. Takes and
-releases are written at the end of P3, and a take uses the lowest entry that
-is free in P3, so it sees a take by the op one cycle ahead. The table adds a
-few compares of registered values to P2 and P3.
+The set reservations are a four-entry table (``aeg_rfa_rsv``) of bank and
+set, holder tracker, a sweep bit, a pending bit and a slot-wait bit. A read
+is compared with every entry in P2, and the refusal is registered for P3,
+where the replacement logic turns it into Retry with no hit and no
+allocation. The P2 compare is exact because only ops of the same set and the
+resolution change its entry. Ops of one set are two cycles apart, and the
+resolution waits while an op of the set it would name is in P2. Takes,
+releases and passes are written at the end of P3, and a take uses the lowest
+entry that is free in P3, so it sees a take by the op one cycle ahead.
 
-A release is registered and pulses ``rfa_rsv_wake_*`` in the result cycle of
-the op that released it. The pulse is compared with the set of every op in P0
-to P3, as ``rqt_wake_*`` is, and sets ``rfa_res_wake`` for those ops.
+The waiters are kept in a queue of 112 records (tracker or sweep, bank and
+set) with the oldest in entry 0. A read's record is found through a presence
+bit per tracker, which is written in P3. The queue itself is written one
+cycle later from a registered insert and a registered removal, because the
+removal compares every record with the tracker or set and closes the gap
+with a prefix OR over the entries. At most one record is added and one
+removed per cycle. The op in P3 adds or removes at most one, and the
+resolution removes one only in cycles in which the op in P3 removes none.
+A sweep's record is searched in P2 and registered for P3.
+
+Every cycle the queue, with the pending insert at its tail and the pending
+removal left out, is searched for the oldest record of each reserved set and
+for the oldest record of a set without a reservation, each a log-depth
+lowest-bit pick over 113 candidates. The picks are registered and steer the
+table only in the next cycle. A release uses the pick of its entry, and is
+left pending when the pick of a set without a reservation is older or when
+the removal of the cycle before names the picked record. The picks miss the
+changes of the cycle before, so the resolution of pending and free entries
+runs only in a cycle that follows a cycle without record or reservation
+changes and whose own P3 op changes neither. It may still miss a record
+added in the cycle before, which is the youngest and only matters when no
+other record exists.
+
+The wake of a release, pass or resolution is registered and pulses
+``rfa_rsv_wake_*`` in the result cycle of the op that released it. The pulse
+is compared with the set of every op in P0 to P3, as ``rqt_wake_*`` is, and
+sets ``rfa_res_wake`` for those ops. ``aeg_rqt`` decodes the tracker named in
+the pulse and wakes that tracker alone, so the waiters of a busy set do not
+all re-enter at each pass. In ``random_starve`` seed 1, with 94 records at
+the longest, the longest wait of a read was 11,219 cycles when a pass woke
+every parked read of the set and 9,190 cycles with the tracker named.
+
+The slot-wait bits are ordered by a four by four age matrix. While any is
+set, the free slots seen by the replacement logic are forced to zero for
+every op except one of the holder whose bit is oldest. The bar comes from
+registered state and adds one gate to the free-slot input of P3.
+
+.. list-table:: Reservation events (``aeg_rfa_rsv``)
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``take``
+     - A free entry is taken by the op in P3
+   * - ``rel_go``
+     - The holder's op in P3 releases its entry
+   * - ``pass``
+     - With ``rel_go``, the entry passes to ``pass_id`` (``pass_sweep`` for
+       the sweep)
+   * - ``res_go``, ``res_assign``
+     - A pending or free entry is resolved, and given to ``res_id`` for the
+       set ``res_key``
+   * - ``ins``, ``rem_any``
+     - A waiter record is added, or removed
 
 The learning wait is split over P2 and P3. In P2 the learn mask from
 ``aeg_rqt`` is merged with the op on the result bus (a read that allocated or
@@ -192,8 +244,8 @@ hit, no allocation and no reservation.
 
    * - Condition
      - Outcome
-   * - Set reserved for another holder
-     - Retry
+   * - Set reserved for another holder, or its reservation pending
+     - Retry, waiter recorded
    * - Region held by a back-invalidation slot
      - park
    * - Filtered mode, hit on an Unknown way in the learn mask
@@ -201,7 +253,9 @@ hit, no allocation and no reservation.
    * - Hit
      - hit, presence bit set
    * - Miss with no candidate way, or a victim with lines and no free slot
-     - Retry, reservation taken when no candidate way is left
+       (the slots kept for a waiting holder count as not free)
+     - Retry. With no candidate way left, a reservation is taken or a waiter
+       recorded
    * - Miss
      - allocation
 

@@ -830,9 +830,17 @@ mask of one way (0x01) and its sweep finishes on the idle system. Every socket
 then writes 16 lines of one counter region R1 with RdOwn and stores, from an
 LLC of 6 lines, so socket 0 keeps missing on R1 and a tracker of R1 is always
 outstanding. Socket 0 then reads a line of a region R2 of the same set, which
-must complete within 20,000 cycles, and then applies the way mask 0x02, whose
-way sweep must evict R1 and must finish within 20,000 cycles of the APPLY. The
-specification bounds neither, so the bound is a generous one. The traffic then
+must complete within the waiting bound of the specification (Filter entries,
+Waiting bound), and then applies the way mask 0x02, whose way sweep must
+evict R1 and must finish within 20,000 cycles of the APPLY, a generous bound
+of the test. The bound of the read is checked from socket 0's ports and the
+slot observation point alone. While the read waits, the test records the
+most reads outstanding at the port (n, which counts every waiter ahead of
+it), the longest time from a read's acceptance on ``llc_req`` to its fill on
+``llc_rsp`` (L, to which it adds 64 cycles for the CompAck and the probe
+merge), and the longest busy time of a slot in ``aeg_biv.slot_valid_q`` (B).
+It takes T as 256 + 17 (n + 1) and V as 0, because no sweep runs then, and
+requires the read to fill within (n + 2) H plus its own latency L. The traffic then
 stops, and inclusion, single writer and the final memory are checked.
 
 Results
@@ -867,7 +875,8 @@ the final design, seed 1, except where a make target is named.
      - 0 cycles at every change
      - ``make mode_stop``
    * - Progress in a pinned set
-     - within 20,000 cycles (bound of the test)
+     - read within the waiting bound, sweep within 20,000 cycles (bound of
+       the test)
      - met
      - ``make test FILTER=top/pin_progress``
 

@@ -75,7 +75,8 @@ registered set of free slots.
 In the random tests a read that gets Retry or park re-enters on ``rqt_rpl``
 with the same record, as the requester does: at once when its result has the
 wake flag, otherwise at a retirement in its set (not for a park), at a slot
-release or reservation release, or after 128 to 256 cycles. Waiting reads are dropped at the end of
+release, at a reservation wake that names its tracker, or after 128 to 256
+cycles. Waiting reads are dropped at the end of
 the traffic, except in ``random_starve``, which gives every outstanding read
 its own id and waits for all of them to be served.
 
@@ -117,16 +118,22 @@ free slots that the bench showed in P3. The model then applies the op.
      - A read to a region held by a slot gets ``park_slot`` and changes
        nothing
    * - Set reservations
-     - A read of a set reserved for another tracker or for the sweep gets
-       Retry, no hit and no victim, and changes nothing. The model takes and
-       releases reservations by the rules of the specification, four at most
+     - A read of a set reserved for another tracker, for the sweep, or whose
+       reservation is pending gets Retry, no hit and no victim, and changes
+       nothing. The model takes, releases, passes on and resolves
+       reservations and keeps the waiter records by the rules of the
+       specification (Filter entries, Passing on), with the records and
+       reservations of two cycles before for the picks. Free slots kept for
+       a waiting holder count as not free for every other op
    * - Learning wait
      - A read in filtered mode that hits an Unknown entry whose way is in the
        learn mask gets Retry, no hit and no victim, changes nothing and takes
        no reservation
    * - Release wake
      - ``rfa_rsv_wake_*`` pulses with the bank and set in the result cycle of
-       every op that releases a reservation, and in no other cycle
+       every op that releases a reservation and in the cycle after every
+       resolution, and in no other cycle, with ``rfa_rsv_wake_rd`` and
+       ``rfa_rsv_wake_id`` naming the read tracker that then holds it
    * - Snoops
      - ``line_pres`` and ``region_pres``, sharer recording, Private to Shared
        and the SnpInv presence rule with ``rqt_line_busy_p2``
@@ -203,11 +210,15 @@ Tests
    * - ``reserve``
      - A read refused for the only active way reserves the set. Hits from
        other trackers on both read channels are refused while snoops, merges
-       and evictions go on, the holder is served once the pin retires, the
-       next waiter takes over, and a fifth waiting set takes no reservation
+       and evictions go on, the holder is served once the pin retires, and
+       the reservation passes to the refused reads in the order of their
+       first refusal, each later one refused until its turn. A fifth waiting
+       set takes no reservation and gets the first one released with no
+       waiter of its own set
    * - ``reserve_sweep``
      - A way sweep that meets a pinned entry reserves the set, reads are
-       refused until the revisit removes the entry
+       refused until the revisit removes the entry, and the reservation then
+       passes to the refused reads in order
    * - ``learn_wait``
      - Reads of an entry allocated or found Unknown by an outstanding tracker
        wait, also two cycles behind the learning read, while another region
@@ -215,14 +226,22 @@ Tests
        a merge to Shared end the wait
    * - ``rsv_wake``
      - A holder's allocation releases its reservation with one wake of the
-       set, and a read two cycles behind it gets Retry with the wake flag
+       set, and a read two cycles behind it gets Retry with the wake flag.
+       The reservation passes to the first refused read, then to the read
+       in flight
    * - ``random_starve``
      - Hot regions of one set read by many trackers that live 100 to 400
        cycles, with reads of new regions of the set, first with one active
        way and then with eight, then a way sweep of a hot region in a removed
-       way. Every reservation must be released within 1,400 cycles, the sweep
-       must finish, and every read must be served once the traffic stops. The
-       longest hold and the longest wait of any read are printed
+       way. Every hold must end within 1,400 cycles, the sweep must finish,
+       and every read must be served once the traffic stops. Every read that
+       waited with a record must be served within the waiting bound of the
+       specification, (n + 2) H, from the number n of records ahead of it
+       and the figures that the bench gave the design: L the longest tracker
+       life, B the longest slot life, T the longest time from a wait to the
+       next acceptance of the read, and V the longest interval between sweep
+       visits. The figures, the wait closest to its bound and the longest
+       hold and wait are printed. Seeds 1 to 25 run
 
 Home serializer bench
 ---------------------
