@@ -5,6 +5,43 @@
   int pin_read_cycles = -1;
   int pin_sweep_cycles = -1;
 
+  // figures of the waiting bound at socket 0 (Filter entries, Passing on): read latency
+  // from llc_req to llc_rsp, reads outstanding, and slot busy time from the observation point
+  bit pin_watch;
+  longint pin_fig_l;
+  longint pin_fig_b;
+  int pin_fig_n;
+
+  task automatic pin_watch_run();
+    longint accepted[line_t];
+    longint slot_from[4];
+    bit valid;
+    region_t region;
+    logic [63:0] pres;
+    pin_fig_l = 0;
+    pin_fig_b = 0;
+    pin_fig_n = 0;
+    foreach (slot_from[i]) slot_from[i] = -1;
+    while (pin_watch) begin
+      @(posedge sock_clk[0]);
+      if (g_sock[0].llc_req_valid && g_sock[0].llc_req_ready) accepted[g_sock[0].llc_req_addr] = cycle;
+      if (g_sock[0].llc_rsp_valid && g_sock[0].llc_rsp_ready && accepted.exists(g_sock[0].llc_rsp_addr)) begin
+        if (cycle - accepted[g_sock[0].llc_rsp_addr] > pin_fig_l)
+          pin_fig_l = cycle - accepted[g_sock[0].llc_rsp_addr];
+        accepted.delete(g_sock[0].llc_rsp_addr);
+      end
+      if (g_sock[0].u_llc.reads_outstanding > pin_fig_n) pin_fig_n = g_sock[0].u_llc.reads_outstanding;
+      for (int i = 0; i < 4; i++) begin
+        slot_read(0, i, valid, region, pres);
+        if (valid && slot_from[i] < 0) slot_from[i] = cycle;
+        if ((!valid || !pin_watch) && slot_from[i] >= 0) begin
+          if (cycle - slot_from[i] > pin_fig_b) pin_fig_b = cycle - slot_from[i];
+          if (!valid) slot_from[i] = -1;
+        end
+      end
+    end
+  endtask
+
   task automatic pin_traffic(region_t region, bit on);
     pool_all.delete();
     pool_conflict.delete();
@@ -59,11 +96,34 @@
     wait_cycles(3000);
 
     // a read of another region of the same set needs the pinned way
+    pin_watch = 1;
+    fork
+      pin_watch_run();
+    join_none
     start = cycle;
     cmd_q[0].push_back('{CMD_RD_SHARED, other});
     while (state_of(0, other) == ST_I && cycle - start < PIN_BOUND) @(posedge sock_clk[0]);
     if (state_of(0, other) != ST_I) pin_read_cycles = int'(cycle - start);
-    else error($sformatf("read of line=%h in the pinned set not filled within %0d cycles", other, PIN_BOUND));
+    pin_watch = 0;
+    @(posedge sock_clk[0]);
+    if (pin_read_cycles < 0) error($sformatf("read of line=%h in the pinned set not filled within %0d cycles", other, PIN_BOUND));
+
+    // the read waits behind at most n others of its socket: (n + 2) H, with
+    // H = L + 2B + 6T, L the port latency and 64 cycles of CompAck and merge,
+    // T = 256 + 17 (n + 1), and then its own latency
+    begin
+      longint t;
+      longint h;
+      longint bound;
+      t = 256 + 17 * (pin_fig_n + 1);
+      h = (pin_fig_l + 64) + 2 * pin_fig_b + 6 * t;
+      bound = longint'(pin_fig_n + 2) * h + pin_fig_l;
+      if (pin_fig_l == 0) error("no read of socket 0 filled while the pinned read waited");
+      else if (pin_read_cycles > bound)
+        error($sformatf("read in the pinned set filled after %0d cycles, bound %0d (n=%0d L=%0d B=%0d T=%0d)",
+                        pin_read_cycles, bound, pin_fig_n, pin_fig_l, pin_fig_b, t));
+      test_counts = $sformatf("read_bound=%0d n=%0d L=%0d B=%0d ", bound, pin_fig_n, pin_fig_l, pin_fig_b);
+    end
 
     // a sweep to another single way must evict the counter region
     pin_apply(0, 8'h02, flip_at);
@@ -78,5 +138,5 @@
     check_swmr_all();
     flush_all();
     check_memory(0);
-    test_counts = $sformatf("read_cycles=%0d sweep_cycles=%0d ", pin_read_cycles, pin_sweep_cycles);
+    test_counts = {test_counts, $sformatf("read_cycles=%0d sweep_cycles=%0d ", pin_read_cycles, pin_sweep_cycles)};
   endtask
