@@ -956,6 +956,97 @@
     wait_cycles(2);
   endtask
 
+  // a sweep refused its reservation while a read holds it waits in arrival order
+  task automatic t_rsv_pass_sweep();
+    res_t r;
+    int w_first;
+    wait_init();
+    cfg_way_mask <= 8'h03;
+    wait_cycles(2);
+    do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(1, 150, 1, 0), 10), r);
+    expect_(!r.retry && r.way < 2, "first region placed");
+    w_first = r.way;
+    do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(2, 150, 1, 0), 11), r);
+    expect_(!r.retry && r.way < 2 && r.way != w_first, "second region placed");
+    do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(3, 150, 1, 0), 20), r);
+    expect_(r.retry, "third region waits and reserves the set");
+    cfg_way_mask <= 8'h01;
+    wait_cycles(2);
+    do_op(CH_SWP, mk_op(AEG_OP_SWP_WAY, A(0, 150, 1, 0)), r);
+    expect_(r.swp_pinned && !r.vic_valid, "sweep meets the pinned entry of the removed way");
+    do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(4, 150, 1, 0), 21), r);
+    expect_(r.retry && !r.hit, "later read refused");
+
+    // the holder allocates the active way, and the sweep holds the set next
+    retire_line(A(w_first == 0 ? 1 : 2, 150, 1, 0));
+    settle();
+    do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(3, 150, 1, 0), 20), r);
+    expect_(!r.retry && r.way == 0, "holder allocates the active way");
+    do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(4, 150, 1, 0), 21), r);
+    expect_(r.retry && !r.hit, "read behind the sweep refused");
+    retire_all();
+    for (int k = 0; k < 4; k++) free_slot(k);
+    settle();
+    do_op(CH_SWP, mk_op(AEG_OP_SWP_WAY, A(0, 150, 1, 0)), r);
+    expect_(!r.swp_pinned && r.vic_valid, "sweep revisit evicts the removed way");
+
+    // then the reads in their order
+    do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(5, 150, 1, 0), 22), r);
+    expect_(r.retry && !r.hit, "new read refused after the sweep");
+    retire_all();
+    for (int k = 0; k < 4; k++) free_slot(k);
+    settle();
+    do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(4, 150, 1, 0), 21), r);
+    expect_(!r.retry && !r.park, "read behind the sweep served");
+    retire_all();
+    for (int k = 0; k < 4; k++) free_slot(k);
+    settle();
+    do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(5, 150, 1, 0), 22), r);
+    expect_(!r.retry && !r.park, "last read served");
+    retire_all();
+    for (int k = 0; k < 4; k++) free_slot(k);
+    settle();
+    cfg_way_mask <= 8'hFF;
+    wait_cycles(2);
+  endtask
+
+  // a holder that waits for a slot gets the next free one ahead of other victims
+  task automatic t_rsv_slot();
+    res_t r;
+    int k[4];
+    int way[8];
+    int lines[8] = '{1, 1, 1, 1, 1, 1, 1, 1};
+    wait_init();
+    for (int i = 0; i < 4; i++) make_victim(0, 200 + i, 10 + 30 * i, k[i]);
+
+    // every way of the holder's set pinned, then its victim finds no slot
+    fill_set(2, 210, 200, lines, way);
+    do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(220, 210, 2, 0), 30), r);
+    expect_(r.retry && !r.vic_valid, "holder reserves its pinned set");
+    retire_all();
+    settle();
+    do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(220, 210, 2, 0), 30), r);
+    expect_(r.retry && !r.vic_valid, "holder waits for a slot");
+
+    // a freed slot is kept from the victim of another set
+    fill_set(3, 220, 300, lines, way);
+    retire_all();
+    free_slot(k[0]);
+    settle();
+    do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(320, 220, 3, 0), 40), r);
+    expect_(r.retry && !r.vic_valid, "other victim kept from the free slot");
+    do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(220, 210, 2, 0), 30), r);
+    expect_(!r.retry && r.vic_valid && r.vic_slot == k[0], "holder takes the kept slot");
+    retire_all();
+    free_slot(k[1]);
+    settle();
+    do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(320, 220, 3, 0), 40), r);
+    expect_(!r.retry && r.vic_valid && r.vic_slot == k[1], "other victim takes a slot once the holder is served");
+    retire_all();
+    for (int i = 0; i < 4; i++) free_slot(i);
+    settle();
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "init": t_init();
@@ -977,6 +1068,8 @@
       "reserve_sweep": t_reserve_sweep();
       "learn_wait": t_learn_wait();
       "rsv_wake": t_rsv_wake();
+      "rsv_pass_sweep": t_rsv_pass_sweep();
+      "rsv_slot": t_rsv_slot();
       "random_starve": t_random_starve(30000);
       "random": begin
         gap_pct = 25;
