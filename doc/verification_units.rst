@@ -229,6 +229,14 @@ Tests
        set, and a read two cycles behind it gets Retry with the wake flag.
        The reservation passes to the first refused read, then to the read
        in flight
+   * - ``rsv_pass_sweep``
+     - A way sweep that meets a pinned entry while a read holds the set
+       becomes a waiter, holds the set after that read ahead of a later read,
+       and passes it on once its revisit evicts the entry
+   * - ``rsv_slot``
+     - With every slot busy, a holder whose victim has presence bits waits
+       for a slot. The first slot freed is kept from the victim of another
+       set and goes to the holder, and the other read takes the next one
    * - ``random_starve``
      - Hot regions of one set read by many trackers that live 100 to 400
        cycles, with reads of new regions of the set, first with one active
