@@ -79,11 +79,12 @@ replaces in the next cycle.
 A read retires at its merge result, or at the CompAck handshake when no merge
 is needed, and pulses ``rqt_wake_*`` in the next cycle. A parked read
 re-enters after 128 to 256 cycles from a shared tick when no wake event
-arrives. A parked read of the set named by ``rfa_rsv_wake_*`` re-enters as for
-a retirement. The CAM compares every tracker's set with that pulse in a
-second comparator, because a retirement and a release of different sets can
-come in the same cycle. A release in the result cycle of a read that gets
-Retry also sends it back at once, as a retirement of its set does.
+arrives. A parked read whose tracker is named by ``rfa_rsv_wake_id``
+re-enters as for a retirement, from a decode of that number beside the CAM's
+set compare of the retirement, because a retirement and a reservation wake
+can come in the same cycle. A reservation wake of its set in the result cycle
+of a read that gets Retry also sends it back at once, as a retirement of its
+set does.
 
 Each read tracker keeps a learn bit, set at its lookup result when the read
 allocated or hit an Unknown entry. The same bit makes the tracker issue a
