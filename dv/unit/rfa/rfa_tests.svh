@@ -540,9 +540,9 @@
     do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(2, 120, 2, 0), 20), r);
     expect_(!r.retry && !r.hit && r.way == 0, "holder allocates the freed way");
 
-    // released: the old region now misses and its reader waits in turn
+    // passed to the first refused read: the old region now misses and its reader waits in turn
     do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(1, 120, 2, 1), 11), r);
-    expect_(r.retry && !r.hit, "next waiter");
+    expect_(r.retry && !r.hit, "next holder finds the way pinned");
     do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(2, 120, 2, 1), 21), r);
     expect_(r.retry && !r.hit, "hit on the new entry refused");
     retire_all();
@@ -552,8 +552,32 @@
     retire_line(A(1, 120, 2, 1));
     settle();
     do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(1, 120, 2, 2), 22), r);
-    expect_(r.hit, "hits pass once the holder is served");
+    expect_(r.retry && !r.hit, "a new read is refused while reads wait");
+
+    // the refused reads are served in the order they were first refused
+    begin
+      int ids[4] = '{12, 30, 21, 22};
+      logic [41:0] las[4];
+      las = '{A(1, 120, 2, 2), A(3, 120, 2, 0), A(2, 120, 2, 1), A(1, 120, 2, 2)};
+      for (int k = 0; k < 4; k++) begin
+        retire_all();
+        for (int j = 0; j < 4; j++) free_slot(j);
+        settle();
+        if (k < 3) begin
+          do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, las[k+1], ids[k+1]), r);
+          expect_(r.retry && !r.hit, $sformatf("waiter %0d refused before waiter %0d", ids[k+1], ids[k]));
+        end
+        do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, las[k], ids[k]), r);
+        expect_(!r.retry, $sformatf("waiter %0d served in its turn", ids[k]));
+      end
+    end
     retire_all();
+    for (int j = 0; j < 4; j++) free_slot(j);
+    settle();
+    do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(1, 120, 2, 3), 23), r);
+    expect_(!r.retry, "reads pass once every waiter is served");
+    retire_all();
+    for (int j = 0; j < 4; j++) free_slot(j);
     settle();
 
     // four reservations at most, a fifth waiting set takes none
@@ -577,7 +601,14 @@
       if (r.vic_valid) free_slot(r.vic_slot);
       settle();
     end
+
+    // the first release with no waiter of its set goes to the waiter of the fifth set
+    do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(3, 134, 0, 0), 62), r);
+    expect_(r.retry && !r.hit, "fifth set reserved for its waiter");
+    do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(2, 134, 0, 0), 54), r);
+    expect_(!r.retry, "waiter of the fifth set served");
     retire_all();
+    for (int k = 0; k < 4; k++) free_slot(k);
     settle();
     cfg_way_mask <= 8'hFF;
     wait_cycles(2);
@@ -613,7 +644,15 @@
     do_op(CH_SWP, mk_op(AEG_OP_SWP_WAY, A(0, 140, 3, 0)), r);
     expect_(!r.swp_pinned && r.vic_valid && r.vic_region == {26'(1 + w7), 8'd140, 2'd3}, "sweep revisit evicts");
     do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(1 + w0, 140, 3, 1), 6), r);
-    expect_(r.hit && !r.retry, "reads pass once the sweep is done");
+    expect_(r.retry && !r.hit, "passed to the first refused read");
+    for (int k = 0; k < 4; k++) free_slot(k);
+    settle();
+    do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(1 + w7, 140, 3, 1), 5), r);
+    expect_(!r.retry && !r.park, "first refused read served");
+    for (int k = 0; k < 4; k++) free_slot(k);
+    settle();
+    do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(1 + w0, 140, 3, 1), 6), r);
+    expect_(!r.retry && !r.park, "second refused read served");
     retire_all();
     settle();
     cfg_way_mask <= 8'hFF;
@@ -712,6 +751,35 @@
     parked.delete();
     cfg_way_mask <= 8'hFF;
     if (n_rsv_take == 0) fail("vacuous", "no reservation taken");
+    check_wait_bound();
+  endtask
+
+  // every read that waited with a record is served within (n + 2) * H, where n
+  // records were ahead of it and H = L + 2B + (R + 2)T + 8V (Filter entries,
+  // Passing on), from the figures this bench gave the design
+  task automatic check_wait_bound();
+    longint h;
+    longint worst;
+    real ratio;
+    h = fig_l + 2 * fig_b + (RSV_N + 2) * fig_t + AEG_WAYS * fig_v;
+    ratio = 0.0;
+    worst = 0;
+    foreach (wait_log[i]) begin
+      longint bound;
+      bound = longint'(wait_log[i].ahead + 2) * h;
+      if (real'(wait_log[i].cycles) / real'(bound) > ratio) begin
+        ratio = real'(wait_log[i].cycles) / real'(bound);
+        worst = i;
+      end
+      if (wait_log[i].cycles > bound)
+        fail("starve.bound", $sformatf("read of tag %0d waited %0d cycles with %0d ahead, bound %0d",
+                                       wait_log[i].tag, wait_log[i].cycles, wait_log[i].ahead, bound));
+    end
+    if (wait_log.size() == 0) fail("vacuous", "no waiting read served");
+    else
+      $display("waiting bound L=%0d B=%0d T=%0d V=%0d H=%0d waits=%0d closest %0d cycles with %0d ahead (%.3f of the bound)",
+               fig_l, fig_b, fig_t, fig_v, h, wait_log.size(), wait_log[worst].cycles,
+               wait_log[worst].ahead, ratio);
   endtask
 
   // with every candidate tied, the victim pointer has to move between replacements
@@ -871,13 +939,112 @@
     for (int k = 0; k < 4; k++) free_slot(k);
     settle();
     do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(3, 120, 2, 0), 30), r);
+    expect_(r.retry && !r.hit, "passed to the read refused first");
+    do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(1, 120, 2, 1), 11), r);
     expect_(!r.retry && r.way == 0, "second holder allocates");
     expect_(rsv_wake_cyc.size() == 2, "second release wake");
     retire_all();
     for (int k = 0; k < 4; k++) free_slot(k);
     settle();
+    do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(3, 120, 2, 0), 30), r);
+    expect_(!r.retry && r.way == 0, "third holder allocates");
+    expect_(rsv_wake_cyc.size() == 3, "third release wake");
+    retire_all();
+    for (int k = 0; k < 4; k++) free_slot(k);
+    settle();
     cfg_way_mask <= 8'hFF;
     wait_cycles(2);
+  endtask
+
+  // a sweep refused its reservation while a read holds it waits in arrival order
+  task automatic t_rsv_pass_sweep();
+    res_t r;
+    int w_first;
+    wait_init();
+    cfg_way_mask <= 8'h03;
+    wait_cycles(2);
+    do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(1, 150, 1, 0), 10), r);
+    expect_(!r.retry && r.way < 2, "first region placed");
+    w_first = r.way;
+    do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(2, 150, 1, 0), 11), r);
+    expect_(!r.retry && r.way < 2 && r.way != w_first, "second region placed");
+    do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(3, 150, 1, 0), 20), r);
+    expect_(r.retry, "third region waits and reserves the set");
+    cfg_way_mask <= 8'h01;
+    wait_cycles(2);
+    do_op(CH_SWP, mk_op(AEG_OP_SWP_WAY, A(0, 150, 1, 0)), r);
+    expect_(r.swp_pinned && !r.vic_valid, "sweep meets the pinned entry of the removed way");
+    do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(4, 150, 1, 0), 21), r);
+    expect_(r.retry && !r.hit, "later read refused");
+
+    // the holder allocates the active way, and the sweep holds the set next
+    retire_line(A(w_first == 0 ? 1 : 2, 150, 1, 0));
+    settle();
+    do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(3, 150, 1, 0), 20), r);
+    expect_(!r.retry && r.way == 0, "holder allocates the active way");
+    do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(4, 150, 1, 0), 21), r);
+    expect_(r.retry && !r.hit, "read behind the sweep refused");
+    retire_all();
+    for (int k = 0; k < 4; k++) free_slot(k);
+    settle();
+    do_op(CH_SWP, mk_op(AEG_OP_SWP_WAY, A(0, 150, 1, 0)), r);
+    expect_(!r.swp_pinned && r.vic_valid, "sweep revisit evicts the removed way");
+
+    // then the reads in their order
+    do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(5, 150, 1, 0), 22), r);
+    expect_(r.retry && !r.hit, "new read refused after the sweep");
+    retire_all();
+    for (int k = 0; k < 4; k++) free_slot(k);
+    settle();
+    do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(4, 150, 1, 0), 21), r);
+    expect_(!r.retry && !r.park, "read behind the sweep served");
+    retire_all();
+    for (int k = 0; k < 4; k++) free_slot(k);
+    settle();
+    do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(5, 150, 1, 0), 22), r);
+    expect_(!r.retry && !r.park, "last read served");
+    retire_all();
+    for (int k = 0; k < 4; k++) free_slot(k);
+    settle();
+    cfg_way_mask <= 8'hFF;
+    wait_cycles(2);
+  endtask
+
+  // a holder that waits for a slot gets the next free one ahead of other victims
+  task automatic t_rsv_slot();
+    res_t r;
+    int k[4];
+    int way[8];
+    int lines[8] = '{1, 1, 1, 1, 1, 1, 1, 1};
+    wait_init();
+    for (int i = 0; i < 4; i++) make_victim(0, 200 + i, 10 + 30 * i, k[i]);
+
+    // every way of the holder's set pinned, then its victim finds no slot
+    fill_set(2, 210, 200, lines, way);
+    do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(220, 210, 2, 0), 30), r);
+    expect_(r.retry && !r.vic_valid, "holder reserves its pinned set");
+    retire_all();
+    settle();
+    do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(220, 210, 2, 0), 30), r);
+    expect_(r.retry && !r.vic_valid, "holder waits for a slot");
+
+    // a freed slot is kept from the victim of another set
+    fill_set(3, 220, 300, lines, way);
+    retire_all();
+    free_slot(k[0]);
+    settle();
+    do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(320, 220, 3, 0), 40), r);
+    expect_(r.retry && !r.vic_valid, "other victim kept from the free slot");
+    do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(220, 210, 2, 0), 30), r);
+    expect_(!r.retry && r.vic_valid && r.vic_slot == k[0], "holder takes the kept slot");
+    retire_all();
+    free_slot(k[1]);
+    settle();
+    do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(320, 220, 3, 0), 40), r);
+    expect_(!r.retry && r.vic_valid && r.vic_slot == k[1], "other victim takes a slot once the holder is served");
+    retire_all();
+    for (int i = 0; i < 4; i++) free_slot(i);
+    settle();
   endtask
 
   task automatic run_test(string name);
@@ -901,6 +1068,8 @@
       "reserve_sweep": t_reserve_sweep();
       "learn_wait": t_learn_wait();
       "rsv_wake": t_rsv_wake();
+      "rsv_pass_sweep": t_rsv_pass_sweep();
+      "rsv_slot": t_rsv_slot();
       "random_starve": t_random_starve(30000);
       "random": begin
         gap_pct = 25;
