@@ -96,6 +96,7 @@ module aeg_hom (
   reg [RD_N-1:0] rd_mrd_q;
   reg [RD_N-1:0] rd_mout_q;
   reg [RD_N-1:0] rd_mret_q;
+  reg [RD_N-1:0] rd_disc_q;
   reg [RD_N-1:0] rd_held_q;
   reg [RD_N-1:0] rd_dirty_q;
   reg [RD_N-1:0] rd_wsel_q;
@@ -178,8 +179,18 @@ module aeg_hom (
   wire [RID_W-1:0] wb_msg_rid;
   wire [SRC_W-1:0] wb_msg_soc;
   wire [HLD_N-1:0] stg_rd_hit;
+  wire res_valid_q;
+  wire [TRK_W-1:0] res_trk_q;
+  wire [HLD_W-1:0] res_pred_q;
+  wire [SRC_N-1:0] res_sset_q;
+  wire res_own;
+  wire res_disc;
+  wire res_wait;
   wire [HLD_N-1:0] stg_wb_hit;
   wire stg_wb_same;
+  wire wb_stg_valid;
+  wire [WB_W-1:0] wb_stg_idx;
+  wire [LINE_W-1:0] wb_stg_addr;
 
   aeg_hom_arv u_arv (
       .clk(clk),
@@ -282,15 +293,18 @@ module aeg_hom (
   wire [TRK_W-1:0] mrsp_trk = mem_rsp_tag;
   wire mrsp_dirty = (mrsp_trk < WB_BASE) ? rd_dirty_q[mrsp_trk] : 1'b0;
   wire mrsp_mout = (mrsp_trk < WB_BASE) ? rd_mout_q[mrsp_trk] : 1'b0;
+  // the answer of an early read can come before its discard is written
+  wire mrsp_disc = ((mrsp_trk < WB_BASE) ? rd_disc_q[mrsp_trk] : 1'b0) | (res_disc & (res_trk_q == mrsp_trk));
 
-  // dirty data that arrived first is kept over the memory data
+  // dirty data that arrived first is kept over the memory data, and the data
+  // of a discarded early read is never written
   always @* begin
     buf_write = 1'b0;
     buf_waddr = in_hid;
     buf_wdata = in_data_q;
     if (in_dirty | (in_wbd_ok & ~in_flg)) begin
       buf_write = 1'b1;
-    end else if (mrsp_rd & ~mrsp_dirty) begin
+    end else if (mrsp_rd & ~mrsp_dirty & ~mrsp_disc) begin
       buf_write = 1'b1;
       buf_waddr = mrsp_trk;
       buf_wdata = mem_rsp_data;
@@ -336,6 +350,9 @@ module aeg_hom (
       .stg_rd_hit(stg_rd_hit),
       .stg_wb_hit(stg_wb_hit),
       .stg_wb_same(stg_wb_same),
+      .wb_new_valid_q(wb_stg_valid),
+      .wb_new_idx_q(wb_stg_idx),
+      .wb_new_addr_q(wb_stg_addr),
       .wb_live(wb_live_q),
       .wb_release(wb_done),
       .done_valid(comp_done_q),
@@ -364,18 +381,16 @@ module aeg_hom (
   wire [SRC_W-1:0] ser_next_soc;
   wire [RID_W-1:0] ser_next_rid;
   wire [SRC_N-1:0] ser_next_sset;
+  wire [TRK_W-1:0] ser_next_trk;
   wire stg_valid_q;
-  // the offered bypass before its cancel is read by the bound checker only
-  /* verilator lint_off UNUSEDSIGNAL */
   wire stg_byp_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [TRK_W-1:0] stg_trk_q;
-  wire [SRC_N-1:0] stg_sset_q;
   wire [LINE_W-1:0] stg_addr_q;
+  // the search outcome in its own cycle is read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   wire stg_byp;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire stg_byp_cancel;
-  wire stg_wait;
-  wire [HLD_W-1:0] stg_pred;
 
   aeg_hom_ser u_ser (
       .clk(clk),
@@ -406,15 +421,20 @@ module aeg_hom (
       .ser_next_soc(ser_next_soc),
       .ser_next_rid(ser_next_rid),
       .ser_next_sset(ser_next_sset),
+      .ser_next_trk(ser_next_trk),
       .stg_valid_q(stg_valid_q),
       .stg_byp_q(stg_byp_q),
       .stg_trk_q(stg_trk_q),
-      .stg_sset_q(stg_sset_q),
       .stg_addr_q(stg_addr_q),
       .stg_byp(stg_byp),
       .stg_byp_cancel(stg_byp_cancel),
-      .stg_wait(stg_wait),
-      .stg_pred(stg_pred)
+      .res_valid_q(res_valid_q),
+      .res_trk_q(res_trk_q),
+      .res_pred_q(res_pred_q),
+      .res_sset_q(res_sset_q),
+      .res_own(res_own),
+      .res_disc(res_disc),
+      .res_wait(res_wait)
   );
 
   // serialized request, kept here with the observation points
@@ -424,6 +444,7 @@ module aeg_hom (
   reg [SRC_W-1:0] ser_soc_q;
   reg [RID_W-1:0] ser_rid_q;
   reg [SRC_N-1:0] ser_sset_q;
+  reg [TRK_W-1:0] ser_trk_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -433,6 +454,7 @@ module aeg_hom (
       ser_soc_q   <= {SRC_W{1'b0}};
       ser_rid_q   <= {RID_W{1'b0}};
       ser_sset_q  <= {SRC_N{1'b0}};
+      ser_trk_q   <= {TRK_W{1'b0}};
     end else begin
       ser_valid_q <= ser_any | rd_byp;
       if (ser_load) begin
@@ -441,6 +463,7 @@ module aeg_hom (
         ser_soc_q  <= ser_next_soc;
         ser_rid_q  <= ser_next_rid;
         ser_sset_q <= ser_next_sset;
+        ser_trk_q  <= ser_next_trk;
       end
     end
   end
@@ -453,6 +476,7 @@ module aeg_hom (
   wire [SRC_W-1:0] hom_ser_rsoc = ser_soc_q;
   wire [RID_W-1:0] hom_ser_rid = ser_rid_q;
   wire [SRC_N-1:0] hom_ser_sset = ser_sset_q;
+  wire [TRK_W-1:0] hom_ser_tag = ser_trk_q;
   /* verilator lint_on UNUSED */
 
   // snoop and completion messages
@@ -511,6 +535,9 @@ module aeg_hom (
 
   // memory port and line buffer
   reg [TRK_N-1:0] wr_cand;
+  // a tracker whose early read was discarded reads again only after that
+  // read has been answered, because both use the tracker's tag
+  wire [RD_N-1:0] mrd_cand = rd_mrd_q & ~rd_disc_q;
   wire wf_issue;
   wire [TRK_W-1:0] wr_trk;
   wire mreq_rd_load;
@@ -530,14 +557,13 @@ module aeg_hom (
   aeg_hom_mem u_mem (
       .clk(clk),
       .rst_n(rst_n),
-      .rd_mrd(rd_mrd_q),
+      .rd_mrd(mrd_cand),
       .wr_cand(wr_cand),
       .trk_addr_flat(trk_addr_flat),
       .byp_room(mem_byp_room),
       .byp_valid(rd_byp),
       .byp_trk(rd_new),
       .byp_addr(rd_msg_addr),
-      .byp_cancel(stg_byp_cancel),
       .cf_want(cf_want),
       .cf_trk(cmp_trk),
       .cf_issue(cf_issue),
@@ -582,6 +608,7 @@ module aeg_hom (
       rd_mrd_q   <= {RD_N{1'b0}};
       rd_mout_q  <= {RD_N{1'b0}};
       rd_mret_q  <= {RD_N{1'b0}};
+      rd_disc_q  <= {RD_N{1'b0}};
       rd_held_q  <= {RD_N{1'b0}};
       rd_dirty_q <= {RD_N{1'b0}};
       rd_wsel_q  <= {RD_N{1'b0}};
@@ -619,15 +646,26 @@ module aeg_hom (
         rd_wait_q[rd_new] <= 1'b1;
       end
 
-      // staged arrival resolved
+      // arrival stage, the read offered on arrival is out, and the predecessor
+      // of an earlier use of the tracker must not end its wait
       if (stg_valid_q) begin
-        rd_wait_q[stg_trk_q] <= stg_wait;
-        rd_pred_q[stg_trk_q] <= stg_pred;
-        if (stg_byp) begin
-          rd_ser_q[stg_trk_q]  <= 1'b1;
-          rd_mout_q[stg_trk_q] <= 1'b1;
-          rd_todo_q[stg_trk_q] <= stg_sset_q;
-          rd_pend_q[stg_trk_q] <= stg_sset_q;
+        rd_wait_q[stg_trk_q] <= 1'b1;
+      end
+      if (stg_byp_q) begin
+        rd_mout_q[stg_trk_q] <= 1'b1;
+      end
+
+      // search result
+      if (res_valid_q) begin
+        rd_wait_q[res_trk_q] <= res_wait;
+        rd_pred_q[res_trk_q] <= res_pred_q;
+        if (res_own) begin
+          rd_ser_q[res_trk_q]  <= 1'b1;
+          rd_todo_q[res_trk_q] <= res_sset_q;
+          rd_pend_q[res_trk_q] <= res_sset_q;
+        end
+        if (res_disc) begin
+          rd_disc_q[res_trk_q] <= 1'b1;
         end
       end
 
@@ -668,9 +706,13 @@ module aeg_hom (
       if (mreq_rd_wr_fire) begin
         rd_wdone_q[mreq_fire_trk] <= 1'b1;
       end
+      // the data of a discarded read is dropped, and its answer only frees the tag
       if (mrsp_rd & mrsp_mout) begin
         rd_mout_q[mrsp_trk] <= 1'b0;
-        rd_mret_q[mrsp_trk] <= 1'b1;
+        rd_disc_q[mrsp_trk] <= 1'b0;
+        if (!mrsp_disc) begin
+          rd_mret_q[mrsp_trk] <= 1'b1;
+        end
       end
 
       // line buffer reads
@@ -686,11 +728,15 @@ module aeg_hom (
     end
   end
 
-  // read tracker fields
+  // tracker fields
   always @(posedge clk) begin
-    // the line is written from the arrival stage, before anything reads it
+    // lines are written from the arrival stages, before anything reads them,
+    // so the late arriving line loads only the stage registers
     if (stg_valid_q) begin
       trk_addr_q[stg_trk_q] <= stg_addr_q;
+    end
+    if (wb_stg_valid) begin
+      trk_addr_q[{WB_TOP, wb_stg_idx}] <= wb_stg_addr;
     end
     if (rd_take) begin
       rd_own_q[rd_new]  <= rd_msg_own;
@@ -701,9 +747,6 @@ module aeg_hom (
     end
     if (mreq_rd_wr_fire) begin
       rd_wblt_q[mreq_fire_trk] <= (mreq_fire_trk < WB_BASE) ? rd_blt_q[mreq_fire_trk] : {TRK_W{1'b0}};
-    end
-    if (wb_take) begin
-      trk_addr_q[{WB_TOP, wb_new}] <= wb_msg_addr;
     end
   end
 

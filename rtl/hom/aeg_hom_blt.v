@@ -18,6 +18,11 @@ module aeg_hom_blt (
     output wire [79:0] stg_wb_hit,
     output wire stg_wb_same,
 
+    // last cycle's writeback arrival
+    output reg wb_new_valid_q,
+    output reg [3:0] wb_new_idx_q,
+    output reg [41:0] wb_new_addr_q,
+
     // writeback trackers
     input wire [15:0] wb_live,
     input wire [15:0] wb_release,
@@ -61,9 +66,6 @@ module aeg_hom_blt (
   reg new_valid_q;
   reg [AEG_HOM_W-1:0] new_idx_q;
   reg [LINE_W-1:0] new_addr_q;
-  reg wb_new_valid_q;
-  reg [3:0] wb_new_idx_q;
-  reg [LINE_W-1:0] wb_new_addr_q;
 
   wire [BLT_N-1:0] blt_release = blt_valid_q & blt_ack_q & ~blt_wpend_q;
   assign hld_release = {wb_release, blt_release};
@@ -195,8 +197,10 @@ module aeg_hom_blt (
       blt_addr_q[new_idx_q] <= new_addr_q;
     end
     if (wb_alloc) begin
-      wb_addr_q[wb_idx] <= wb_addr;
       wb_new_addr_q <= wb_addr;
+    end
+    if (wb_new_valid_q) begin
+      wb_addr_q[wb_new_idx_q] <= wb_new_addr_q;
     end
   end
 

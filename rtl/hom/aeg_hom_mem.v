@@ -12,7 +12,6 @@ module aeg_hom_mem (
     input wire byp_valid,
     input wire [5:0] byp_trk,
     input wire [41:0] byp_addr,
-    input wire byp_cancel,
 
     // completion fetch
     input wire cf_want,
@@ -169,9 +168,7 @@ module aeg_hom_mem (
   reg [LINE_W-1:0] req_addr_q;
   reg [TRK_W-1:0] req_tag_q;
 
-  // a bypass loaded last cycle is dropped here if its line was held
-  wire req_live = req_valid_q & ~byp_cancel;
-  wire req_free = ~req_live | mem_req_ready;
+  wire req_free = ~req_valid_q | mem_req_ready;
 
   // request arbitration
   reg [TRK_N-1:0] mreq_cand;
@@ -237,13 +234,13 @@ module aeg_hom_mem (
     end
   end
 
-  assign mem_req_valid = req_live;
+  assign mem_req_valid = req_valid_q;
   assign mem_req_write = req_write_q;
   assign mem_req_addr  = req_addr_q;
   assign mem_req_tag   = req_tag_q;
   assign mem_req_data  = wst_data_q;
 
-  wire req_fire = req_live & mem_req_ready;
+  wire req_fire = req_valid_q & mem_req_ready;
 
   assign rd_load = mreq_load & ~mreq_write;
   assign rd_load_trk = mreq_trk;

@@ -35,17 +35,24 @@ module aeg_hom_ser (
     output wire [1:0] ser_next_soc,
     output wire [6:0] ser_next_rid,
     output wire [3:0] ser_next_sset,
+    output wire [5:0] ser_next_trk,
 
     // arrival stage
     output reg stg_valid_q,
     output reg stg_byp_q,
     output reg [5:0] stg_trk_q,
-    output reg [3:0] stg_sset_q,
     output reg [41:0] stg_addr_q,
     output wire stg_byp,
     output wire stg_byp_cancel,
-    output wire stg_wait,
-    output reg [6:0] stg_pred
+
+    // search result stage
+    output reg res_valid_q,
+    output reg [5:0] res_trk_q,
+    output reg [6:0] res_pred_q,
+    output reg [3:0] res_sset_q,
+    output wire res_own,
+    output wire res_disc,
+    output wire res_wait
 );
 
   // shared constants, most of them unused here
@@ -79,11 +86,9 @@ module aeg_hom_ser (
   endgenerate
 
   // serialization
-  // only the one-hot grant is used, which steers the tracker fields without
-  // a decode
-  /* verilator lint_off UNUSEDSIGNAL */
+  // the one-hot grant steers the tracker fields without a decode, and the
+  // index only feeds an observation point
   wire [TRK_W-1:0] ser_idx;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   aeg_rr_pick #(
       .N(RD_N),
@@ -98,10 +103,11 @@ module aeg_hom_ser (
       .onehot(ser_hot)
   );
 
-  // a read to a free line owns it on arrival and goes straight to memory.
-  // the bypass is offered before the table search is known and is cancelled
-  // a cycle later from the registered search result, because the local
-  // request and its line reach the home late in the cycle.
+  // a read that finds an idle memory port is sent to memory on arrival,
+  // before the table search of the next cycle is known, because the local
+  // request and its line reach the home late in the cycle. when the search
+  // finds the line held, the read loses its ownership and its memory data is
+  // discarded, and the tracker reads again once it owns the line.
   assign rd_byp = rd_take & rd_idle_any & mem_byp_room & ~ser_any;
 
   reg [LINE_W-1:0] ser_addr;
@@ -133,10 +139,13 @@ module aeg_hom_ser (
   assign ser_next_soc  = ser_any ? ser_soc : rd_soc;
   assign ser_next_rid  = ser_any ? ser_rid : rd_rid;
   assign ser_next_sset = ser_any ? ser_sset : rd_sset;
+  assign ser_next_trk  = ser_any ? ser_idx : rd_new;
 
   // arrival stage
   // the table is searched in the cycle after arrival, so a new tracker waits
   // for that cycle unless it owned its line at once
+
+  reg [SRC_N-1:0] stg_sset_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -156,7 +165,7 @@ module aeg_hom_ser (
     end
   end
 
-  // bypass that found its line held
+  // bypass that found its line held, its memory data is discarded
   wire stg_hit_any = |stg_hit;
 
   assign stg_byp_cancel = stg_byp_q & stg_hit_any;
@@ -164,8 +173,8 @@ module aeg_hom_ser (
 
   // predecessor of the staged read
   integer h;
-
-  assign stg_wait = stg_valid_q & (|(stg_hit & ~hld_release));
+  reg [HLD_W-1:0] stg_pred;
+  wire stg_wait = stg_valid_q & (|(stg_hit & ~hld_release));
 
   always @* begin
     stg_pred = {HLD_W{1'b0}};
@@ -175,5 +184,42 @@ module aeg_hom_ser (
       end
     end
   end
+
+  // search result stage
+  // the search result is registered before it steers the 48 trackers, so a
+  // read that owns its line on arrival takes it one cycle later, and one
+  // whose line is held marks its early memory read discarded then. the
+  // tracker keeps its arrival wait until this stage has written it, and a
+  // release in this cycle is taken here.
+  reg res_byp_q;
+  reg res_held_q;
+  reg res_wait_q;
+  wire [(1<<HLD_W)-1:0] hld_release_all = {{((1 << HLD_W) - HLD_N) {1'b0}}, hld_release};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      res_valid_q <= 1'b0;
+      res_byp_q   <= 1'b0;
+      res_held_q  <= 1'b0;
+      res_wait_q  <= 1'b0;
+      res_trk_q   <= {TRK_W{1'b0}};
+      res_pred_q  <= {HLD_W{1'b0}};
+      res_sset_q  <= {SRC_N{1'b0}};
+    end else begin
+      res_valid_q <= stg_valid_q;
+      res_byp_q   <= stg_byp_q;
+      res_held_q  <= stg_hit_any;
+      res_wait_q  <= stg_wait;
+      if (stg_valid_q) begin
+        res_trk_q  <= stg_trk_q;
+        res_pred_q <= stg_pred;
+        res_sset_q <= stg_sset_q;
+      end
+    end
+  end
+
+  assign res_own  = res_byp_q & ~res_held_q;
+  assign res_disc = res_byp_q & res_held_q;
+  assign res_wait = res_wait_q & ~hld_release_all[res_pred_q];
 
 endmodule

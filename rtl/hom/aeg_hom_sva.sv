@@ -46,6 +46,10 @@ module aeg_hom_sva (
     input logic [47:0] rd_wait_q,
     input logic [47:0] rd_dirty_q,
     input logic [47:0] rd_mout_q,
+    input logic [47:0] rd_mret_q,
+    input logic [47:0] rd_disc_q,
+    input logic buf_write,
+    input logic [5:0] buf_waddr,
     input logic [3:0] rd_todo_q[48],
     input logic [3:0] rd_pend_q[48],
     input logic [5:0] rd_blt_q[48],
@@ -77,17 +81,19 @@ module aeg_hom_sva (
   localparam BLT_N = 64;
 
   // holders of a line that no longer wait for it, a read that owned its
-  // line on arrival still shows its arrival wait for one cycle
+  // line on arrival still shows its arrival wait for two cycles
   logic [BLT_N-1:0] blt_waiting;
   logic [7:0] ser_owners;
   logic [7:0] go_owners;
   logic [41:0] go_addr;
   logic [41:0] blt_line[BLT_N];
+  logic [41:0] wb_line[WB_N];
 
   always_comb begin
     blt_waiting = '0;
     for (int t = 0; t < RD_N; t++) begin
-      if (rd_live_q[t] && rd_wait_q[t] && !(stg_valid_q && stg_byp && stg_trk_q == t)) begin
+      if (rd_live_q[t] && rd_wait_q[t] && !(stg_valid_q && stg_byp && stg_trk_q == t) &&
+          !(u_ser.res_valid_q && u_ser.res_own && u_ser.res_trk_q == t)) begin
         blt_waiting[rd_blt_q[t]] = 1'b1;
       end
     end
@@ -102,6 +108,7 @@ module aeg_hom_sva (
       end
     end
     for (int w = 0; w < WB_N; w++) begin
+      wb_line[w] = (u_blt.wb_new_valid_q && u_blt.wb_new_idx_q == w) ? u_blt.wb_new_addr_q : u_blt.wb_addr_q[w];
       if (wb_live_q[w] && !wb_wait_q[w]) begin
         if (trk_addr_q[RD_N+w] == hom_ser_addr) ser_owners++;
         if (trk_addr_q[RD_N+w] == go_addr) go_owners++;
@@ -228,8 +235,8 @@ module aeg_hom_sva (
       wb_hit_ref[b] = blt_line[b] == u_arv.wb_addr;
     end
     for (int w = 0; w < WB_N; w++) begin
-      rd_hit_ref[BLT_N+w] = u_blt.wb_addr_q[w] == u_arv.rd_addr;
-      wb_hit_ref[BLT_N+w] = u_blt.wb_addr_q[w] == u_arv.wb_addr;
+      rd_hit_ref[BLT_N+w] = wb_line[w] == u_arv.rd_addr;
+      wb_hit_ref[BLT_N+w] = wb_line[w] == u_arv.wb_addr;
     end
     rd_hit_ref = rd_hit_ref & hit_open_ref;
     wb_hit_ref = wb_hit_ref & hit_open_ref;
@@ -258,17 +265,44 @@ module aeg_hom_sva (
 
   a_byp_line_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      stg_valid_q && stg_byp_q && u_ser.stg_hit != '0 |-> !mem_req_valid && !hom_ser_valid);
+      stg_valid_q && stg_byp_q && u_ser.stg_hit != '0 |-> !hom_ser_valid ##2
+      (!rd_mret_q[$past(stg_trk_q, 2)] && (rd_disc_q[$past(stg_trk_q, 2)] || !rd_mout_q[$past(stg_trk_q, 2)])));
 
   a_byp_mem_req :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_byp |=> (u_ser.stg_hit != '0) || (mem_req_valid && !mem_req_write && mem_req_tag == stg_trk_q));
+      rd_byp |=> mem_req_valid && !mem_req_write && mem_req_tag == stg_trk_q);
+
+  // a discarded early read holds its tag until it is answered, and its
+  // answer neither fills the line buffer nor counts as the tracker's read
+  logic [47:0] disc_unheld;
+
+  always_comb begin
+    for (int t = 0; t < RD_N; t++) begin
+      disc_unheld[t] = rd_disc_q[t] && !tag_busy[t] && !(mem_req_valid && mem_req_tag == t);
+    end
+  end
+
+  a_disc_tag_held :
+  assert property (@(posedge clk) disable iff (!rst_n) disc_unheld == '0);
+
+  a_disc_no_reread :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rd_disc_q & (rd_mret_q | ~rd_mout_q)) == '0);
+
+  a_disc_no_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_rsp_valid && mem_rsp_ready && !mem_rsp_write && mem_rsp_tag < 6'd48 && rd_disc_q[mem_rsp_tag]
+      |-> !(buf_write && buf_waddr == mem_rsp_tag) ##1 !rd_mret_q[$past(mem_rsp_tag)]);
 
   a_byp_staged :
   assert property (@(posedge clk) disable iff (!rst_n) stg_byp |-> stg_valid_q && stg_byp_q);
 
   a_stg_waits :
   assert property (@(posedge clk) disable iff (!rst_n) stg_valid_q |-> rd_live_q[stg_trk_q] && rd_wait_q[stg_trk_q]);
+
+  a_res_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_ser.res_valid_q |-> rd_live_q[u_ser.res_trk_q] && rd_wait_q[u_ser.res_trk_q]);
 
 
   // writeback arrival stage
