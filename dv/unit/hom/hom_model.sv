@@ -36,6 +36,9 @@ package hom_model_pkg;
     logic [5:0] snp_hid;
     // memory
     bit mem_read;
+    logic [5:0] tag;
+    bit early_read;
+    logic [5:0] early_tag;
     bit mem_write;
     bit write_acked;
     // completion

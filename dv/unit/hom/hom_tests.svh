@@ -10,6 +10,7 @@
     hold_snoops = 0;
     hold_acks = 0;
     hold_write_acks = 0;
+    hold_reads = 0;
     foreach (to_home[i]) if (to_home[i].when > cyc + 1000000) to_home[i].when = cyc + urange(1, 20);
     foreach (mem_q[i]) if (mem_q[i].when > cyc + 1000000) mem_q[i].when = cyc + urange(1, 20);
   endfunction
@@ -119,6 +120,91 @@
     drain(10000);
   endtask
 
+  // snoop responses held, so the lines stay owned
+  task automatic release_snoops();
+    hold_snoops = 0;
+    foreach (to_home[i]) if (to_home[i].when > cyc + 1000000) to_home[i].when = cyc + urange(1, 20);
+  endtask
+
+  // one read at a time to a held line, each with the memory port idle
+  task automatic read_held(int first, int count, kind_e kind, bit dirty);
+    for (int k = 0; k < count; k++) begin
+      void'(push_req((k + 2) % 4, kind, L(first + k), dirty ? 4'b1111 : 4'b0000, dirty ? (k + 3) % 4 : -1,
+                     4'(rnd()), 4'(rnd())));
+      wait_cycles(40);
+    end
+  endtask
+
+  // reads that arrive while their line is held are sent to memory at once,
+  // and the reference model's data of each line must still reach CompData
+  task automatic t_early_discard();
+    int early;
+    int writes;
+    int comps;
+
+    // the holder's dirty data arrives after the early read
+    hold_snoops = 1;
+    for (int k = 0; k < 6; k++) void'(push_req(k % 4, K_RD_OWN, L(800 + k), 4'b1111, (k + 1) % 4, 4'b1111, 4'b0000));
+    wait_cycles(300);
+    expect_(n_mem_early == 0, "no early read while the lines were free");
+    read_held(800, 6, K_RD_SHARED, 0);
+    wait_cycles(100);
+    expect_(n_mem_early == 6, $sformatf("every read of a held line read memory at arrival (%0d)", n_mem_early));
+    expect_(n_comp == 0, "nothing completed while the holders wait for snoops");
+    release_holds();
+    drain(5000);
+    expect_(n_comp == 12, $sformatf("holders and readers completed (%0d)", n_comp));
+
+    // the early answer is held until the reader owns its line and has snooped
+    hold_snoops = 1;
+    for (int k = 0; k < 6; k++) void'(push_req(k % 4, K_RD_OWN, L(820 + k), 4'b1111, (k + 1) % 4, 4'b1111, 4'b0000));
+    wait_cycles(300);
+    hold_reads = 1;
+    read_held(820, 3, K_RD_OWN, 1);
+    read_held(823, 3, K_RD_SHARED, 0);
+    wait_cycles(100);
+    expect_(n_mem_early == 12, $sformatf("early reads with their answers held (%0d)", n_mem_early));
+    release_snoops();
+    wait_cycles(600);
+    comps = n_comp;
+    expect_(comps == 18, $sformatf("readers wait for the answer of their discarded read (%0d completions)", comps));
+    release_holds();
+    drain(5000);
+    expect_(n_comp == 24, $sformatf("readers completed after their second read (%0d)", n_comp));
+
+    // the early read meets a memory write of the line that is not yet acknowledged
+    writes = n_mem_wr;
+    hold_write_acks = 1;
+    for (int k = 0; k < 4; k++) void'(push_req(k % 4, K_RD_OWN, L(840 + k), 4'b1111, (k + 1) % 4, 4'b1111, 4'b0000));
+    for (int k = 0; k < 4; k++) void'(push_req(k % 4, K_WB, L(844 + k)));
+    wait_cycles(300);
+    expect_(n_mem_wr == writes + 8, $sformatf("holders' writes issued (%0d)", n_mem_wr - writes));
+    early = n_mem_early;
+    read_held(840, 8, K_RD_SHARED, 0);
+    wait_cycles(100);
+    expect_(n_mem_early == early + 8, $sformatf("early reads beside pending writes (%0d)", n_mem_early - early));
+    release_holds();
+    drain(5000);
+    expect_(n_comp == 36, $sformatf("every read completed (%0d)", n_comp));
+
+    // memory answers in the cycle after it takes a read, before the search
+    // result has reached the tracker
+    hold_snoops = 1;
+    for (int k = 0; k < 4; k++) void'(push_req(k % 4, K_RD_OWN, L(860 + k), 4'b1111, (k + 1) % 4, 4'b1111, 4'b0000));
+    wait_cycles(300);
+    mem_lat_min = 0;
+    mem_lat_max = 0;
+    early = n_mem_early;
+    read_held(860, 4, K_RD_SHARED, 0);
+    expect_(n_mem_early == early + 4, $sformatf("early reads answered at once (%0d)", n_mem_early - early));
+    mem_lat_min = 2;
+    mem_lat_max = 40;
+    release_holds();
+    drain(5000);
+    expect_(n_comp == 44, $sformatf("every read completed (%0d)", n_comp));
+    expect_(n_mem_rd == 44, $sformatf("one kept memory read per completion (%0d)", n_mem_rd));
+  endtask
+
   task automatic t_random(int cycles);
     gen_on = 1;
     wait_cycles(cycles);
@@ -163,7 +249,9 @@
     gen_on = 0;
     release_holds();
     drain(20000);
+    // a stray delivered as the drain ends is reported a few cycles later
     stray_pct = 0;
+    wait_cycles(int'(ERR_DELAY_MAX) + 1);
     for (int k = 0; k < STRAY_KINDS; k++)
       expect_(n_stray_kind[k] > 0, $sformatf("stray messages of kind %0d delivered (%0d)", k, n_stray_kind[k]));
     expect_(n_err == n_stray, $sformatf("one report per stray message (%0d reports, %0d strays)", n_err, n_stray));
@@ -178,6 +266,7 @@
       "mem_write_stall": t_mem_write_stall();
       "pool": t_pool();
       "blt_full": t_blt_full();
+      "early_discard": t_early_discard();
       "random": t_random(20000);
       "random_conflict": begin
         hot_pct = 85;

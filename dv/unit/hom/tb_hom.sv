@@ -158,6 +158,8 @@ module tb_hom;
   mem_pend_t mem_q[$];
   bit mem_busy;
   mem_pend_t mem_cur;
+  bit mem_req_held;
+  longint mem_req_first;
   bit tag_busy[64];
   bit mem_ready_rand;
   bit write_stall_q;
@@ -179,6 +181,7 @@ module tb_hom;
   int max_out;
   int snp_delay_max;
   int ack_delay_max;
+  int mem_lat_min;
   int mem_lat_max;
   int rsp_ready_pct;
   int snp_ready_pct;
@@ -188,6 +191,7 @@ module tb_hom;
   bit hold_snoops;
   bit hold_acks;
   bit hold_write_acks;
+  bit hold_reads;
   int stray_pct;
   logic [41:0] line_base;
 
@@ -207,6 +211,7 @@ module tb_hom;
   int n_wbgo;
   int n_wbdata_cancel;
   int n_mem_rd;
+  int n_mem_early;
   int n_mem_wr;
   int n_conflict_wait;
   int max_rd_busy;
@@ -362,6 +367,17 @@ module tb_hom;
     rq[id].exp_data = golden_value(line);
   endfunction
 
+  // the read whose arrival, one cycle before a memory request was first
+  // presented, may have sent that request early
+  function automatic int arrived_at(logic [41:0] line, longint when);
+    foreach (active[i]) begin
+      int id;
+      id = active[i];
+      if (rq[id].kind != K_WB && rq[id].line == line && rq[id].t_arrive == when) return id;
+    end
+    return -1;
+  endfunction
+
   function automatic int find_req(int src, logic [6:0] rid, bit wb);
     foreach (active[i]) begin
       int id;
@@ -513,6 +529,10 @@ module tb_hom;
         chk(4'(u_hom.hom_ser_sset) == rq[id].sset, "ser",
             $sformatf("%s ser sset %b exp %b", rs(id), u_hom.hom_ser_sset, rq[id].sset));
         take_line(id, "serialization");
+        rq[id].tag = u_hom.hom_ser_tag;
+        if (rq[id].early_read)
+          chk(rq[id].tag == rq[id].early_tag, "mem.early",
+              $sformatf("%s read early with tag %0d and owns its line with tag %0d", rs(id), rq[id].early_tag, rq[id].tag));
       end
     end
 
@@ -594,7 +614,8 @@ module tb_hom;
       end else fail("rsp", $sformatf("hom_rsp opcode %0d", opc));
     end
 
-    // memory requests
+    // memory requests, and the cycle each was first presented
+    if (mem_req_valid && !mem_req_held) mem_req_first = cyc;
     if (mem_req_valid && mem_req_ready) begin
       logic [41:0] line;
       mem_pend_t p;
@@ -602,39 +623,62 @@ module tb_hom;
       if (tag_busy[mem_req_tag]) fail("mem.tag", $sformatf("tag %0d reused while outstanding (line %h)", mem_req_tag, line));
       p.tag = mem_req_tag;
       p.write = mem_req_write;
-      p.when = (mem_req_write && hold_write_acks) ? 64'h7FFF_FFFF_FFFF_FFFF : cyc + urange(2, mem_lat_max);
+      p.when = (mem_req_write ? hold_write_acks : hold_reads) ? 64'h7FFF_FFFF_FFFF_FFFF : cyc + urange(mem_lat_min, mem_lat_max);
       p.id = -1;
-      if (!owner_of.exists(line)) fail("mem", $sformatf("memory %s for line %h with no owner", mem_req_write ? "write" : "read", line));
+      if (!mem_req_write) begin
+        int id;
+        int early;
+        bit owner_read;
+        // a read is the new owner's, with the tag it was serialized with, or
+        // the read sent in the cycle after the arrival of a read that then
+        // found its line held, whose data the home must discard
+        early = arrived_at(line, mem_req_first - 1);
+        if (early >= 0 && (rq[early].early_read || (rq[early].phase == S_OWNER && rq[early].t_owner == mem_req_first)))
+          early = -1;
+        owner_read = 0;
+        if (owner_of.exists(line)) begin
+          id = owner_of[line];
+          owner_read = rq[id].kind != K_WB && rq[id].phase == S_OWNER && !rq[id].mem_read && rq[id].tag == mem_req_tag &&
+              id != early;
+        end
+        if (owner_read) begin
+          n_mem_rd++;
+          rq[id].mem_read = 1;
+          p.id = id;
+        end else if (early >= 0) begin
+          n_mem_early++;
+          rq[early].early_read = 1;
+          rq[early].early_tag = mem_req_tag;
+          if (rq[early].phase == S_OWNER)
+            chk(rq[early].tag == mem_req_tag, "mem.early",
+                $sformatf("%s read early with tag %0d and owns its line with tag %0d", rs(early), mem_req_tag, rq[early].tag));
+          p.id = early;
+        end else fail("mem", $sformatf("memory read of line %h tag %0d for no new owner and no read arrived before it", line, mem_req_tag));
+        p.data = mem_value(line);
+      end else if (!owner_of.exists(line)) fail("mem", $sformatf("memory write for line %h with no owner", line));
       else begin
         int id;
         id = owner_of[line];
         p.id = id;
-        if (!mem_req_write) begin
-          n_mem_rd++;
-          if (rq[id].kind == K_WB || rq[id].phase != S_OWNER || rq[id].mem_read)
-            fail("mem", $sformatf("memory read of line %h not for a new owner (%s)", line, rs(id)));
-          rq[id].mem_read = 1;
-          p.data = mem_value(line);
+        n_mem_wr++;
+        if (rq[id].kind == K_WB) begin
+          if (!rq[id].wbdata_delivered || rq[id].wb_cancel || rq[id].mem_write)
+            fail("mem", $sformatf("memory write for %s (wbdata %0d cancel %0d written %0d)", rs(id),
+                                  rq[id].wbdata_delivered, rq[id].wb_cancel, rq[id].mem_write));
+          else chk(mem_req_data == rq[id].wb_data, "mem.data", $sformatf("%s writes data that is not its WbData", rs(id)));
         end else begin
-          n_mem_wr++;
-          if (rq[id].kind == K_WB) begin
-            if (!rq[id].wbdata_delivered || rq[id].wb_cancel || rq[id].mem_write)
-              fail("mem", $sformatf("memory write for %s (wbdata %0d cancel %0d written %0d)", rs(id),
-                                    rq[id].wbdata_delivered, rq[id].wb_cancel, rq[id].mem_write));
-            else chk(mem_req_data == rq[id].wb_data, "mem.data", $sformatf("%s writes data that is not its WbData", rs(id)));
-          end else begin
-            if (!rq[id].dirty_seen || rq[id].mem_write)
-              fail("mem", $sformatf("memory write for %s (dirty %0d written %0d)", rs(id), rq[id].dirty_seen, rq[id].mem_write));
-            else chk(mem_req_data == rq[id].dirty_data, "mem.data", $sformatf("%s writes data that is not its dirty data", rs(id)));
-          end
-          rq[id].mem_write = 1;
-          memory[line] = mem_req_data;
-          p.data = '0;
+          if (!rq[id].dirty_seen || rq[id].mem_write)
+            fail("mem", $sformatf("memory write for %s (dirty %0d written %0d)", rs(id), rq[id].dirty_seen, rq[id].mem_write));
+          else chk(mem_req_data == rq[id].dirty_data, "mem.data", $sformatf("%s writes data that is not its dirty data", rs(id)));
         end
+        rq[id].mem_write = 1;
+        memory[line] = mem_req_data;
+        p.data = '0;
       end
       tag_busy[mem_req_tag] = 1;
       mem_q.push_back(p);
     end
+    mem_req_held = mem_req_valid && !mem_req_ready;
 
     // memory responses delivered
     if (mem_busy && mem_rsp_ready) begin
@@ -829,6 +873,7 @@ module tb_hom;
     mem_q.delete();
     lnk_busy = 0;
     mem_busy = 0;
+    mem_req_held = 0;
     foreach (tag_busy[k]) tag_busy[k] = 0;
     lnk_hom_rd_valid <= '0;
     lnk_hom_wb_valid <= '0;
@@ -905,6 +950,7 @@ module tb_hom;
     max_out = 24;
     snp_delay_max = 30;
     ack_delay_max = 20;
+    mem_lat_min = 2;
     mem_lat_max = 40;
     rsp_ready_pct = 75;
     snp_ready_pct = 75;
@@ -914,6 +960,7 @@ module tb_hom;
     hold_snoops = 0;
     hold_acks = 0;
     hold_write_acks = 0;
+    hold_reads = 0;
     stray_pct = 0;
     line_base = 42'(rnd()) << 12;
     socket_id = 2'(urange(0, 3));
@@ -930,9 +977,9 @@ module tb_hom;
     if (err_exp.size() > 0) fail("err", $sformatf("%0d stray messages never reported", err_exp.size()));
     if (n_ser - n_ser_base != n_comp - n_comp_base) fail("ser", $sformatf("%0d serialization points for %0d completions", n_ser - n_ser_base, n_comp - n_comp_base));
     if (errors == 0)
-      $display("PASS %s seed=%0d requests=%0d reads=%0d writebacks=%0d ser=%0d snoops=%0d dirty=%0d comps=%0d shared_grants=%0d wbgo=%0d cancelled=%0d mem_reads=%0d mem_writes=%0d line_handovers=%0d max_rd_trk=%0d max_wb_trk=%0d wb_taken_rd_full=%0d strays=%0d/%0d/%0d/%0d/%0d reports=%0d cycles=%0d",
+      $display("PASS %s seed=%0d requests=%0d reads=%0d writebacks=%0d ser=%0d snoops=%0d dirty=%0d comps=%0d shared_grants=%0d wbgo=%0d cancelled=%0d mem_reads=%0d early_reads=%0d mem_writes=%0d line_handovers=%0d max_rd_trk=%0d max_wb_trk=%0d wb_taken_rd_full=%0d strays=%0d/%0d/%0d/%0d/%0d reports=%0d cycles=%0d",
                test_name, seed, n_req, n_rd, n_wb, n_ser, n_snp, n_snpdata, n_comp, n_comp_s, n_wbgo,
-               n_wbdata_cancel, n_mem_rd, n_mem_wr, n_conflict_wait, max_rd_busy, max_wb_busy, n_wb_taken_full, n_stray_kind[0], n_stray_kind[1],
+               n_wbdata_cancel, n_mem_rd, n_mem_early, n_mem_wr, n_conflict_wait, max_rd_busy, max_wb_busy, n_wb_taken_full, n_stray_kind[0], n_stray_kind[1],
                n_stray_kind[2], n_stray_kind[3], n_stray_kind[4], n_err, cyc);
     else begin
       foreach (err_kind[k]) $display("  %s: %0d", k, err_kind[k]);
