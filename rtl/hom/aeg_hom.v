@@ -482,8 +482,7 @@ module aeg_hom (
   // snoop and completion messages
   reg [RD_N-1:0] cmp_cand;
   wire snp_load;
-  wire [TRK_W-1:0] snp_trk;
-  wire [SRC_W-1:0] snp_dst;
+  wire [RD_N-1:0] snp_hot;
   wire cf_want;
   wire cf_issue;
   wire [TRK_W-1:0] cmp_trk;
@@ -516,8 +515,7 @@ module aeg_hom (
       .cf_issue(cf_issue),
       .buf_rdata(buf_rdata),
       .snp_load(snp_load),
-      .snp_trk(snp_trk),
-      .snp_dst(snp_dst),
+      .snp_hot(snp_hot),
       .go_load(go_load),
       .go_wb(go_wb),
       .rsp_comp_fire(rsp_comp_fire),
@@ -679,9 +677,11 @@ module aeg_hom (
         end
       end
 
-      // snoop sent
-      if (snp_load) begin
-        rd_todo_q[snp_trk][snp_dst] <= 1'b0;
+      // snoop sent to the lowest socket on the list
+      for (t = 0; t < RD_N; t = t + 1) begin
+        if (snp_load & snp_hot[t]) begin
+          rd_todo_q[t] <= rd_todo_q[t] & (rd_todo_q[t] - {{(SRC_N - 1) {1'b0}}, 1'b1});
+        end
       end
 
       // snoop response

@@ -26,8 +26,7 @@ module aeg_hom_msg (
 
     // tracker events
     output wire snp_load,
-    output wire [5:0] snp_trk,
-    output reg [1:0] snp_dst,
+    output wire [47:0] snp_hot,
     output wire go_load,
     output wire [3:0] go_wb,
     output wire rsp_comp_fire,
@@ -124,10 +123,11 @@ module aeg_hom_msg (
     end
   end
 
-  // only the index of the pick is used
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [RD_N-1:0] snp_onehot;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // the index builds the message, and the one-hot grant clears the sent
+  // socket at the tracker without a decode, which keeps the index encode out
+  // of the loop from the list to the pick and back
+  wire [TRK_W-1:0] snp_trk;
+  reg [SRC_W-1:0] snp_dst;
 
   aeg_rr_pick #(
       .N(RD_N),
@@ -139,7 +139,7 @@ module aeg_hom_msg (
       .advance(snp_free),
       .any(snp_any),
       .idx(snp_trk),
-      .onehot(snp_onehot)
+      .onehot(snp_hot)
   );
 
   always @* begin
