@@ -2,6 +2,7 @@ rtl/lib/aeg_ram_sp_256x768.v
 rtl/lib/aeg_rf_1r1w_512.v
 rtl/lib/aeg_rst_sync.v
 rtl/lib/aeg_rr_pick.v
+rtl/lib/aeg_rr_pick_late.v
 rtl/rse/aeg_rse.v
 rtl/rfa/aeg_rfa.v
 rtl/rfa/aeg_rfa_arb.v

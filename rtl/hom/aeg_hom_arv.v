@@ -54,9 +54,8 @@ module aeg_hom_arv (
   integer t;
   integer w;
 
-  // the local valid comes late from the requester through the loopback, so
-  // each pick is made with and without the local source and the local valid
-  // only chooses between the two
+  // the local request comes late from the requester through the loopback,
+  // so the local source is the late requester of each pick
   reg [SRC_N-1:0] self_hot;
 
   always @* begin
@@ -66,31 +65,6 @@ module aeg_hom_arv (
 
   wire [MSG_W-1:0] rd_local_msg = lnk_hom_rd_msg[socket_id*MSG_W+:MSG_W];
   wire [MSG_W-1:0] wb_local_msg = lnk_hom_wb_msg[socket_id*MSG_W+:MSG_W];
-
-  // or of every lower bit
-  function [SRC_N-1:0] below;
-    input [SRC_N-1:0] vec;
-    integer d;
-    reg [SRC_N-1:0] acc;
-    begin
-      acc = vec;
-      for (d = 1; d < SRC_N; d = d + d) begin
-        acc = acc | (acc << d);
-      end
-      below = acc << 1;
-    end
-  endfunction
-
-  // lowest request at or above the priority, else the lowest request
-  function [SRC_N-1:0] first_from;
-    input [SRC_N-1:0] req;
-    input [SRC_N-1:0] mask;
-    reg [SRC_N-1:0] pool;
-    begin
-      pool = (|(req & mask)) ? (req & mask) : req;
-      first_from = pool & ~below(pool);
-    end
-  endfunction
 
   function [MSG_W-1:0] msg_of;
     input [SRC_N*MSG_W-1:0] msgs;
@@ -109,25 +83,25 @@ module aeg_hom_arv (
 
   assign rd_room = init_done & (|(~rd_live)) & blt_avail;
 
-  reg [SRC_N-1:0] rd_mask_q;
-
-  wire [SRC_N-1:0] rd_remote_req = lnk_hom_rd_valid & ~self_hot & {SRC_N{rd_room}};
-  wire [SRC_N-1:0] rd_remote_hot = first_from(rd_remote_req, rd_mask_q);
-  wire rd_local_first = |(first_from(rd_remote_req | (self_hot & {SRC_N{rd_room}}), rd_mask_q) & self_hot);
-  wire [SRC_N-1:0] rd_src_hot;
+  wire [SRC_N-1:0] rd_req = lnk_hom_rd_valid & {SRC_N{rd_room}};
+  wire rd_local_valid = |(lnk_hom_rd_valid & self_hot);
+  wire [SRC_N-1:0] rd_remote_hot;
   wire rd_local;
 
-  assign rd_local = rd_local_first & (|(lnk_hom_rd_valid & self_hot));
-  assign rd_take = rd_local | (|rd_remote_req);
-  assign rd_src_hot = rd_local ? self_hot : rd_remote_hot;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_mask_q <= {SRC_N{1'b0}};
-    end else if (rd_take) begin
-      rd_mask_q <= below(rd_src_hot);
-    end
-  end
+  aeg_rr_pick_late #(
+      .N(SRC_N)
+  ) u_rd_pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(rd_req),
+      .late_hot(self_hot),
+      .late_en(rd_room),
+      .late_req(rd_local_valid),
+      .take(rd_take),
+      .late_take(rd_local),
+      .early_hot(rd_remote_hot),
+      .grant(hom_rd_ready)
+  );
 
   // the replay flag needs nothing at the home
   /* verilator lint_off UNUSED */
@@ -166,25 +140,25 @@ module aeg_hom_arv (
 
   assign wb_room = init_done & (|(~wb_live));
 
-  reg [SRC_N-1:0] wb_mask_q;
-
-  wire [SRC_N-1:0] wb_remote_req = lnk_hom_wb_valid & ~self_hot & {SRC_N{wb_room}};
-  wire [SRC_N-1:0] wb_remote_hot = first_from(wb_remote_req, wb_mask_q);
-  wire wb_local_first = |(first_from(wb_remote_req | (self_hot & {SRC_N{wb_room}}), wb_mask_q) & self_hot);
-  wire [SRC_N-1:0] wb_src_hot;
+  wire [SRC_N-1:0] wb_req = lnk_hom_wb_valid & {SRC_N{wb_room}};
+  wire wb_local_valid = |(lnk_hom_wb_valid & self_hot);
+  wire [SRC_N-1:0] wb_remote_hot;
   wire wb_local;
 
-  assign wb_local = wb_local_first & (|(lnk_hom_wb_valid & self_hot));
-  assign wb_take = wb_local | (|wb_remote_req);
-  assign wb_src_hot = wb_local ? self_hot : wb_remote_hot;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wb_mask_q <= {SRC_N{1'b0}};
-    end else if (wb_take) begin
-      wb_mask_q <= below(wb_src_hot);
-    end
-  end
+  aeg_rr_pick_late #(
+      .N(SRC_N)
+  ) u_wb_pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(wb_req),
+      .late_hot(self_hot),
+      .late_en(wb_room),
+      .late_req(wb_local_valid),
+      .take(wb_take),
+      .late_take(wb_local),
+      .early_hot(wb_remote_hot),
+      .grant(hom_wb_ready)
+  );
 
   /* verilator lint_off UNUSED */
   wire [MSG_W-1:0] wb_remote_msg = msg_of(lnk_hom_wb_msg, wb_remote_hot);
@@ -203,11 +177,5 @@ module aeg_hom_arv (
       end
     end
   end
-
-  // ready to the source granted, with the local valid in the last gate
-  assign hom_rd_ready = (self_hot & lnk_hom_rd_valid & {SRC_N{rd_local_first}}) |
-      (rd_remote_hot & ~{SRC_N{rd_local_first & (|(lnk_hom_rd_valid & self_hot))}});
-  assign hom_wb_ready = (self_hot & lnk_hom_wb_valid & {SRC_N{wb_local_first}}) |
-      (wb_remote_hot & ~{SRC_N{wb_local_first & (|(lnk_hom_wb_valid & self_hot))}});
 
 endmodule
