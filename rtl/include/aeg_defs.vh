@@ -79,8 +79,8 @@ localparam AEG_CRD_SNP = 16;
 localparam AEG_CRD_W = 5;
 
 // local request queue, one per class
-localparam AEG_LOCAL_REQ_DEPTH = 4;
-localparam AEG_LOCAL_REQ_W = 2;
+localparam AEG_LOCAL_REQ_DEPTH = 5;
+localparam AEG_LOCAL_REQ_W = 3;
 
 // timers
 localparam AEG_INIT_CYCLES = 256;
