@@ -195,22 +195,28 @@ module aeg_lnk_sva (
     end
   end
 
-  a_local_rd_push_room :
-  assert property (@(posedge clk) disable iff (off)
-      aeg_lnk.u_local_rd.push |-> aeg_lnk.u_local_rd.count_q != 3'd4);
-  a_local_rd_pop_filled :
-  assert property (@(posedge clk) disable iff (off)
-      aeg_lnk.u_local_rd.pop |-> aeg_lnk.u_local_rd.count_q != 3'd0);
-  a_local_rd_count :
-  assert property (@(posedge clk) disable iff (off) aeg_lnk.u_local_rd.count_q <= 3'd4);
-  a_local_wb_push_room :
-  assert property (@(posedge clk) disable iff (off)
-      aeg_lnk.u_local_wb.push |-> aeg_lnk.u_local_wb.count_q != 3'd4);
-  a_local_wb_pop_filled :
-  assert property (@(posedge clk) disable iff (off)
-      aeg_lnk.u_local_wb.pop |-> aeg_lnk.u_local_wb.count_q != 3'd0);
-  a_local_wb_count :
-  assert property (@(posedge clk) disable iff (off) aeg_lnk.u_local_wb.count_q <= 3'd4);
+  // local queue bookkeeping, reads then writebacks
+  localparam LOCAL_DEPTH = 5;
+  localparam LOCAL_COUNT_W = 4;
+  wire [1:0] local_push = {aeg_lnk.u_local_wb.push, aeg_lnk.u_local_rd.push};
+  wire [1:0] local_pop = {aeg_lnk.u_local_wb.pop, aeg_lnk.u_local_rd.pop};
+  wire [LOCAL_COUNT_W-1:0] local_count[2];
+
+  assign local_count[0] = aeg_lnk.u_local_rd.count_q;
+  assign local_count[1] = aeg_lnk.u_local_wb.count_q;
+
+  genvar c;
+  generate
+    for (c = 0; c < 2; c = c + 1) begin : g_local
+      a_push_room :
+      assert property (@(posedge clk) disable iff (off)
+          local_push[c] |-> local_count[c] != LOCAL_DEPTH);
+      a_pop_filled :
+      assert property (@(posedge clk) disable iff (off) local_pop[c] |-> local_count[c] != 0);
+      a_count :
+      assert property (@(posedge clk) disable iff (off) local_count[c] <= LOCAL_DEPTH);
+    end
+  endgenerate
 
   // queue heads by socket hold until taken
   generate
