@@ -146,18 +146,39 @@ module aeg_snp (
     end
   end
 
-  // free tracker select
-  reg alloc_any;
-  reg [AEG_SNP_W-1:0] alloc_id;
-  always @(*) begin : b_alloc
-    integer i;
-    alloc_any = 1'b0;
-    alloc_id  = {AEG_SNP_W{1'b0}};
-    for (i = AEG_SNP_N - 1; i >= 0; i = i - 1) begin
-      if (trk_free[i]) begin
-        alloc_any = 1'b1;
-        alloc_id  = i[AEG_SNP_W-1:0];
-      end
+  // free tracker pick, registered
+  // the pick for the next cycle leaves out the tracker that an accept in this cycle takes, so
+  // the accept only selects between two picks made from registers. a tracker freed in this
+  // cycle can be picked one cycle later.
+  localparam N = AEG_SNP_N;
+  localparam ID_W = AEG_SNP_W;
+
+  `include "aeg_onehot.vh"
+
+  reg alloc_any_q;
+  reg [AEG_SNP_N-1:0] alloc_hot_q;
+  reg [AEG_SNP_W-1:0] alloc_id_q;
+  wire accept;
+
+  wire [AEG_SNP_N-1:0] free_rest = trk_free & ~alloc_hot_q;
+  wire [AEG_SNP_N-1:0] pick_all = lowest(trk_free);
+  wire [AEG_SNP_N-1:0] pick_rest = lowest(free_rest);
+  wire [AEG_SNP_W-1:0] pick_all_id = encode(pick_all);
+  wire [AEG_SNP_W-1:0] pick_rest_id = encode(pick_rest);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_any_q <= 1'b0;
+      alloc_hot_q <= {AEG_SNP_N{1'b0}};
+      alloc_id_q <= {AEG_SNP_W{1'b0}};
+    end else if (accept) begin
+      alloc_any_q <= |free_rest;
+      alloc_hot_q <= pick_rest;
+      alloc_id_q <= pick_rest_id;
+    end else begin
+      alloc_any_q <= |trk_free;
+      alloc_hot_q <= pick_all;
+      alloc_id_q <= pick_all_id;
     end
   end
 
@@ -166,8 +187,8 @@ module aeg_snp (
   wire [AEG_SOCK_W-1:0] home_sel;
   wire [AEG_SOCKS-1:0] home_grant;
 
-  wire accept_en = rfa_init_done & alloc_any;
-  wire accept = accept_en & home_found;
+  wire accept_en = rfa_init_done & alloc_any_q;
+  assign accept = accept_en & home_found;
 
   aeg_rr_pick #(
       .N(AEG_SOCKS),
@@ -216,7 +237,7 @@ module aeg_snp (
       .clk(clk),
       .rst_n(rst_n),
       .push(accept),
-      .push_id(alloc_id),
+      .push_id(alloc_id_q),
       .pop(op_load),
       .head_valid(op_q_valid),
       .head_id(op_q_id),
@@ -562,7 +583,7 @@ module aeg_snp (
       end
     end else begin
       for (i = 0; i < AEG_SNP_N; i = i + 1) begin
-        if (accept && alloc_id == i[AEG_SNP_W-1:0]) begin
+        if (accept && alloc_hot_q[i]) begin
           trk_state_q[i] <= TRK_LOOKUP;
         end else if (res_to_llc && res_id == i[AEG_SNP_W-1:0]) begin
           trk_state_q[i] <= TRK_LLC_WAIT;
@@ -589,7 +610,7 @@ module aeg_snp (
   always @(posedge clk) begin : b_trk_payload
     integer i;
     for (i = 0; i < AEG_SNP_N; i = i + 1) begin
-      if (accept && alloc_id == i[AEG_SNP_W-1:0]) begin
+      if (accept && alloc_hot_q[i]) begin
         trk_addr_q[i] <= in_msg[AEG_MSG_ADDR_LSB+:AEG_LINE_W];
         trk_hid_q[i]  <= in_msg[AEG_MSG_HID_LSB+:AEG_HOM_W];
         trk_soc_q[i]  <= in_msg[AEG_MSG_SOC_LSB+:AEG_SOCK_W];

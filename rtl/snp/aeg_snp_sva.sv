@@ -8,6 +8,8 @@ module aeg_snp_sva (
 
     input logic [3:0] snp_in_ready,
     input logic accept,
+    input logic [47:0] alloc_hot_q,
+    input logic [5:0] alloc_id_q,
     input logic [3:0] in_opc,
 
     input logic snp_op_valid,
@@ -82,6 +84,11 @@ module aeg_snp_sva (
   a_in_one :
   assert property (@(posedge clk) disable iff (!rst_n)
       (snp_in_ready & (snp_in_ready - 4'd1)) == 4'b0);
+
+  // the registered pick names one free tracker, by number and one-hot alike
+  a_pick_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept |-> (trk_state_q[alloc_id_q] == 3'd0) && (alloc_hot_q == (48'd1 << alloc_id_q)));
 
   a_in_opc :
   assert property (@(posedge clk) disable iff (!rst_n)
