@@ -265,7 +265,7 @@ Tests are named as bench/test (``make test`` runs them, list in
        taken and stays in the requester's hold register, so requests to the
        other homes wait behind it for about a remote round trip.
      - throughput loss under a saturated local home
-     - The link holds a local request queue per class (4 reads and 4
+     - The link holds a local request queue per class (5 reads and 5
        writebacks) with a bypass while it is empty. The local room bits
        give its free entries, and a local request is never refused while
        its bit is high.

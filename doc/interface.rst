@@ -1291,10 +1291,13 @@ Request room
 ``aeg_lnk`` drives ``lnk_req_room`` (8 bits) from registers. Bit d is high
 when a read request for socket d offered on ``rqt_req`` in this cycle would be
 accepted, and bit 4+d likewise for a writeback request. The local socket's
-bits give the room of the local request queue of that class. They are high
-from the cycle after the filter walk has finished while that queue has a free
-entry, and a local request is never refused while its bit is high, whether
-or not the home has a free tracker. Local requests of one class reach the
+bits give the room of the local request queue of that class, which holds 5
+requests. They are high from the cycle after the filter walk has finished
+while that queue had a free entry after the previous cycle's accepted
+request. A request that the home took in the previous cycle is not yet
+subtracted, so an entry that the home frees gives room one cycle later. A
+local request is never refused while its bit is high, whether or not the home
+has a free tracker. Local requests of one class reach the
 home in the order they were accepted. ``aeg_rqt`` keeps one
 request queue per home and offers a request only when its room bit is high, so
 a home without credits never holds back requests to the others. Only

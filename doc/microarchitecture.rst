@@ -280,6 +280,14 @@ too late for that ready.
 Snoop responder and back-invalidation (aeg_snp, aeg_biv)
 --------------------------------------------------------
 
+The free snoop tracker is picked one cycle ahead and registered, both as a
+one-hot vector that enables the tracker's record and as its number for the op
+queue. The pick is made twice from registered state, once over every free
+tracker and once leaving out the registered pick, and an accepted snoop
+selects the second. A snoop is therefore accepted only while a registered
+pick exists, and a tracker that is freed can take a snoop one cycle later
+than with a pick made in the cycle of the snoop.
+
 Snoop trackers issue their filter ops in the order they were taken. A
 writeback search that cannot be issued in its cycle waits in a holding
 register. Dirty data from the LLC or from a writeback tracker is kept in a
@@ -326,16 +334,23 @@ only those two registers. The request room of a remote home is the not-full
 state of its read or writeback staging queue.
 
 Local requests pass through ``aeg_lnk_local_queue``, one instance for reads
-and one for writebacks, each holding 4 requests. While the queue is empty a
+and one for writebacks, each holding 5 requests. While the queue is empty a
 request goes straight to the home, and when the home does not take it, it
 is written into the queue instead. While the queue holds requests, its head
 is offered to the home and a new request of that class is queued behind it.
-The room bit, the empty state that selects between the head and the
-requester's message, and the filled state are registers computed from the
-next count. The local valid into the home therefore gains only one gate. The
-entry is written on every accepted request, because the slot at the write
-pointer is free while there is room. Only the write pointer and the count
-wait for the home's late ready.
+The entry is written on every accepted request, because the slot at the write
+pointer is free while there is room.
+
+The room bit is registered from the count after the cycle's accepted request,
+as if the home took nothing in that cycle, so the home's late ready does not
+reach it. A slot that the home frees is therefore offered again one cycle
+later. The fifth entry is the spare that this needs: room is high whenever an
+exact count over four entries would give room, and the extra request it may
+admit always finds a slot. The empty and filled states, which select between
+the head and the requester's message, are registered too. Both are worked
+out for the two values of the home's ready before it arrives, so that ready
+only selects between them, as it does for the count and the pointers. The
+local valid into the home gains only one gate.
 
 Each receive port takes flits into a register with a skid register beside
 it, so ``lnk_rx_ready`` comes from a register. A header is unpacked one
