@@ -1,32 +1,64 @@
 #!/usr/bin/env bash
-# full-size synthesis of aeg_top at the slow corner
+# full-size synthesis of aeg_top at the slow corner, one run for each seed
 set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=${BUILD:-$root/build}/synth
 platform=${FLOW_HOME:?FLOW_HOME must name the flow}/platforms/asap7
-threads=${SYNTH_THREADS:-4}
+threads=${SYNTH_THREADS:-2}
+seeds=${SYNTH_SEEDS:-0 1 2}
+jobs=${SYNTH_JOBS:-1}
 
+rm -rf "$out"
 mkdir -p "$out"
-rm -f "$out"/summary.txt "$out"/aeg_top.v
 export TMPDIR=/tmp
 
-cd "$out"
-gatesyn "$root/tools/synth.tcl" "$root" "$out" "$platform" "$threads" \
-  > "$out/synth.log" 2>&1 || {
-  tail -n 40 "$out/synth.log"
-  exit 1
+# one run for each seed, SYNTH_JOBS of them at a time
+run_seed() {
+  local seed=$1 run=$out/seed_$1
+  mkdir -p "$run"
+  (cd "$run" && gatesyn "$root/tools/synth.tcl" "$root" "$run" "$platform" "$threads" "$seed" \
+    > "$run/synth.log" 2>&1) || {
+    tail -n 40 "$run/synth.log"
+    return 1
+  }
+
+  # logic depth of each unit's worst path, counting the gates after the start point
+  awk '
+    /^worst path / { unit = $3; depth = 0; next }
+    unit != "" && / -> / && !/\/(CLK|clk|rclk) -> / { depth++ }
+    unit != "" && /slack \(/ { print unit, depth; unit = "" }
+  ' "$run/synth.log" > "$run/depth.txt"
 }
+export -f run_seed
+export root out platform threads
+printf '%s\n' $seeds | xargs -P "$jobs" -I {} bash -c 'run_seed {}' || exit 1
 
-# logic depth of each unit's worst path, counting the gates after the start point
-awk '
-  /^worst path / { unit = $3; depth = 0; next }
-  unit != "" && / -> / && !/\/(CLK|clk|rclk) -> / { depth++ }
-  unit != "" && /slack \(/ { print unit, depth; unit = "" }
-' "$out/synth.log" > "$out/depth.txt"
+for seed in $seeds; do
+  run=$out/seed_$seed
+  echo "seed $seed"
+  grep -h "^Note: \[FLOW-04[06]\]" "$run/synth.log" || true
+  grep -v -e '^aeg_' -e '^unit ' "$run/summary.txt"
+  {
+    echo "unit worst_slack_ps cells area_um2 depth"
+    join -a 1 <(grep '^aeg_' "$run/summary.txt" | sort) <(sort "$run/depth.txt")
+  } | column -t
+  echo
+done
 
-grep -h "^Note: \[FLOW-04[06]\]" "$out/synth.log" || true
-grep -v -e '^aeg_' -e '^unit ' "$out/summary.txt"
-{
-  echo "unit worst_slack_ps cells area_um2 depth"
-  join -a 1 <(grep '^aeg_' "$out/summary.txt" | sort) <(sort "$out/depth.txt")
-} | column -t
+# worst and best of the runs, by unit
+for seed in $seeds; do
+  awk -v seed="$seed" '$1 == "wns_ps" { print "design", $2, seed } $1 ~ /^aeg_/ { print $1, $2, seed }' \
+    "$out/seed_$seed/summary.txt"
+done | awk '
+  !($1 in worst) { order[++n] = $1; worst[$1] = $2; best[$1] = $2; at[$1] = $3; next }
+  $2 + 0 < worst[$1] + 0 { worst[$1] = $2; at[$1] = $3 }
+  $2 + 0 > best[$1] + 0 { best[$1] = $2 }
+  END {
+    print "unit worst_slack_ps seed best_slack_ps spread_ps"
+    for (i = 1; i <= n; i++) {
+      u = order[i]
+      printf "%s %.1f %s %.1f %.1f\n", u, worst[u], at[u], best[u], best[u] - worst[u]
+    }
+  }' > "$out/summary.txt"
+echo "seeds $seeds"
+column -t "$out/summary.txt"

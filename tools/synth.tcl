@@ -1,4 +1,7 @@
-lassign $argv root out_dir platform threads
+lassign $argv root out_dir platform threads seed
+if {$seed eq ""} {
+  set seed 0
+}
 
 set lib_dir $platform/lib/NLDM
 set lef_dir $platform/lef
@@ -48,7 +51,8 @@ set_keep_hierarchy {*}[lmap unit $units {string cat aeg_ $unit}]
 read_rtl -top aeg_top -include $root/rtl/include {*}$sources
 read_sdc $root/syn/aeg_top.sdc
 
-synthesize
+# the seed draws the order in which gates are met
+synthesize -seed $seed
 
 # results
 proc unit_of {name} {
