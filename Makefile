@@ -15,7 +15,7 @@ SIM_SCRIPT := $(SIM_TEAM)
 endif
 TESTS ?= dv/tests/tests.txt
 
-.PHONY: all ci lint test elab mutants mutant_proofs planted model latency throughput snoop_ratio mode_stop clean synth
+.PHONY: all ci lint test elab mutants mutant_proofs planted model latency throughput snoop_ratio mode_stop clean synth pnr
 
 all: ci
 
@@ -87,3 +87,7 @@ clean:
 # full-size synthesis and timing, outside ci
 synth:
 	$(SYNTH_CMD)
+
+# place and route of single units at both corners, outside ci: make pnr UNITS="aeg_cfg aeg_snp"
+pnr:
+	UNITS="$(UNITS)" $(PNR_CMD)

@@ -1,0 +1,37 @@
+# one unit of the design at a time, named by DESIGN_NAME
+export PLATFORM = asap7
+export DESIGN_NAME ?= aeg_cfg
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+
+AEG_HOME := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+export VERILOG_FILES = $(addprefix $(AEG_HOME)/,$(shell grep -v -e '^\s*$$' -e '^\s*\#' -e '^\s*//' $(AEG_HOME)/rtl/aeg.f))
+export VERILOG_INCLUDE_DIRS = $(AEG_HOME)/rtl/include
+export SDC_FILE = $(AEG_HOME)/syn/pnr/unit.sdc
+
+# ram macros behind the wrappers
+AEG_MACROS = fakeram7_256x256 fakeregfile_128x64 fakeregfile_64x64
+export ADDITIONAL_LEFS = $(foreach macro,$(AEG_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(AEG_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# slow corner for synthesis and repair, fast corner for hold
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan
+AEG_MACRO_UNITS = aeg_rfa aeg_rqt aeg_hom aeg_snp
+export CORE_UTILIZATION = $(if $(filter $(DESIGN_NAME),$(AEG_MACRO_UNITS)),40,50)
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.60
+
+# the reset reaches every register on one net until placement buffers it, so the floorplan's
+# repair times data pins only
+export PRE_FLOORPLAN_TCL = $(AEG_HOME)/syn/pnr/data_pins_only.tcl
+export POST_FLOORPLAN_TCL = $(AEG_HOME)/syn/pnr/all_pins.tcl
+
+# slack by corner and unrouted nets for the summary
+export POST_FINAL_REPORT_TCL = $(AEG_HOME)/syn/pnr/unit_report.tcl

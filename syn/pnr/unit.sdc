@@ -1,0 +1,68 @@
+# the asap7 libraries count time in ps
+set clock_period 1667
+
+# a unit without a clock port is timed against a clock of the same period at its ports
+set clock_ports [get_ports -quiet clk]
+if {[llength $clock_ports] > 0} {
+  create_clock -name clk -period $clock_period $clock_ports
+} else {
+  create_clock -name clk -period $clock_period
+}
+
+# ports between units
+# a neighbouring unit launches from a register with at most a few gates before the border
+# and captures into a register behind a few gates, so each neighbour keeps 300 ps of the
+# period and a path that only passes through the unit keeps 1067 ps.
+set unit_delay_max 300
+
+# an input changes no earlier than a neighbour's fastest clock to output at the fast corner,
+# about 30 ps, less 10 ps of skew between the two units' clock trees
+set unit_input_min 20
+
+# the neighbour's register holds its input up to 10 ps after its clock, which may come 10 ps
+# after this unit's, so an output must not change within 20 ps of the edge
+set unit_output_min -20
+
+set unit_inputs [all_inputs -no_clocks]
+set unit_outputs [all_outputs]
+set_input_delay -clock clk -max $unit_delay_max $unit_inputs
+set_input_delay -clock clk -min $unit_input_min $unit_inputs
+set_output_delay -clock clk -max $unit_delay_max $unit_outputs
+set_output_delay -clock clk -min $unit_output_min $unit_outputs
+
+# ports of the whole design keep the budgets of aeg_top.sdc, which replace those above
+# the partner launches from and captures into a register with at most a few gates beside it,
+# and its shortest clock to output less clock skew is 50 ps
+set top_delay_max 400
+set top_delay_min 50
+set top_inputs [get_ports -quiet {llc_req_valid llc_req_opc llc_req_addr* llc_wb_valid
+  llc_wb_opc llc_wb_addr* llc_wb_data* llc_rsp_ready llc_snp_ready llc_snp_rsp_valid
+  llc_snp_rsp_tag* llc_snp_rsp_state* llc_snp_rsp_data* mem_req_ready mem_rsp_valid
+  mem_rsp_tag* mem_rsp_write mem_rsp_data* lnk_tx_ready* lnk_rx_valid* lnk_rx_flit* psel
+  penable pwrite paddr* pwdata* pstrb* pprot*}]
+set top_outputs [get_ports -quiet {llc_req_ready llc_wb_ready llc_rsp_valid llc_rsp_addr*
+  llc_rsp_state* llc_rsp_data* llc_snp_valid llc_snp_opc* llc_snp_addr* llc_snp_tag*
+  llc_snp_rsp_ready mem_req_valid mem_req_write mem_req_addr* mem_req_tag* mem_req_data*
+  mem_rsp_ready lnk_tx_valid* lnk_tx_flit* lnk_rx_ready* pready prdata* pslverr irq}]
+
+# the same name is an input of one unit and an output of another, so each list keeps its own
+# direction
+foreach port $top_inputs {
+  if {[get_property $port direction] eq "input"} {
+    set_input_delay -clock clk -max $top_delay_max $port
+    set_input_delay -clock clk -min $top_delay_min $port
+  }
+}
+foreach port $top_outputs {
+  if {[get_property $port direction] eq "output"} {
+    set_output_delay -clock clk -max $top_delay_max $port
+    set_output_delay -clock clk -min $top_delay_min $port
+  }
+}
+
+# straps are tied at the board and never change while the clock runs
+set strap_ports [get_ports -quiet {socket_id[*] socket_present[*]}]
+
+if {[llength $strap_ports] > 0} {
+  set_false_path -from $strap_ports
+}
