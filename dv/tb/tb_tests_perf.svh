@@ -24,13 +24,13 @@
     foreach (slot_from[i]) slot_from[i] = -1;
     while (pin_watch) begin
       @(posedge sock_clk[0]);
-      if (g_sock[0].llc_req_valid && g_sock[0].llc_req_ready) accepted[g_sock[0].llc_req_addr] = cycle;
-      if (g_sock[0].llc_rsp_valid && g_sock[0].llc_rsp_ready && accepted.exists(g_sock[0].llc_rsp_addr)) begin
-        if (cycle - accepted[g_sock[0].llc_rsp_addr] > pin_fig_l)
-          pin_fig_l = cycle - accepted[g_sock[0].llc_rsp_addr];
-        accepted.delete(g_sock[0].llc_rsp_addr);
+      if (g_sock[0].u_sock.llc_req_valid && g_sock[0].u_sock.llc_req_ready) accepted[g_sock[0].u_sock.llc_req_addr] = cycle;
+      if (g_sock[0].u_sock.llc_rsp_valid && g_sock[0].u_sock.llc_rsp_ready && accepted.exists(g_sock[0].u_sock.llc_rsp_addr)) begin
+        if (cycle - accepted[g_sock[0].u_sock.llc_rsp_addr] > pin_fig_l)
+          pin_fig_l = cycle - accepted[g_sock[0].u_sock.llc_rsp_addr];
+        accepted.delete(g_sock[0].u_sock.llc_rsp_addr);
       end
-      if (g_sock[0].u_llc.reads_outstanding > pin_fig_n) pin_fig_n = g_sock[0].u_llc.reads_outstanding;
+      if (g_sock[0].u_sock.g_llc.u_llc.reads_outstanding > pin_fig_n) pin_fig_n = g_sock[0].u_sock.g_llc.u_llc.reads_outstanding;
       for (int i = 0; i < 4; i++) begin
         slot_read(0, i, valid, region, pres);
         if (valid && slot_from[i] < 0) slot_from[i] = cycle;
