@@ -517,7 +517,12 @@ bridge before the traffic starts, and the bridges then run with it to the end.
      - ``+llc_ready``, ``+binv_delay``
      - 30% to 45% ready, BackInv answers 40 to 80 cycles late
      - Fills and snoops wait at the LLC port, and victim regions stay in
-       their back-invalidation slots, so reads of them park
+       their back-invalidation slots
+   * - Reads behind BackInv
+     - ``+binv_chase``
+     - 25% of reads
+     - While a BackInv is outstanding, the LLC reads another line of its
+       region, so the read parks until the slot frees
    * - Link stalls
      - ``+link_stall``
      - 5% to 10% of cycles, 1 to 40 cycles each
@@ -533,6 +538,7 @@ on ``llc_req`` in consecutive cycles (``set_back_to_back``), reads accepted
 while other reads of at least as many other regions of the set as there are
 active ways were outstanding (``read_full_set``), reads of a region whose
 BackInv was outstanding at the LLC (``read_binv_region``), cycles with a
+snoop or BackInv waiting on ``llc_snp`` (``snoop_waits``), cycles with a
 WbDirty or EvictClean presented and refused (``wb_refused``), and the cover
 point ``snoop_held_cycles``. The replays are counted by the reference model.
 The counts show that the conditions arise at the ports. Cover points bound to

@@ -94,6 +94,7 @@ package aeg_ref_pkg;
   line_t pool_conflict[$];
   line_t pool_hot[$];
   int hot_pct = 0;
+  int binv_chase_pct = 0;
   bit random_on[MAX_SOCKS] = '{default: 0};
   int random_left[MAX_SOCKS] = '{default: 0};
 
@@ -184,6 +185,7 @@ package aeg_ref_pkg;
   longint cnt_read_full_set = 0;
   longint cnt_read_binv_region = 0;
   longint cnt_wb_refused = 0;
+  longint cnt_snoop_waits = 0;
 
   // own generator, so every run of one seed is the same
   longint unsigned rng_state = 64'h2545f4914f6cdd1d;

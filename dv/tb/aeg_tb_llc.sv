@@ -168,6 +168,16 @@ module aeg_tb_llc #(
       return;
     end
     addr = pool_line();
+
+    // another line of a region that a BackInv is taking away
+    if (binv_chase_pct != 0 && chance(binv_chase_pct))
+      foreach (snoops[i])
+        if (snoops[i].opc == BACK_INV) begin
+          line_t other;
+          other = {region_of(snoops[i].addr), 6'(rnd())};
+          if (can_read(other)) addr = other;
+          break;
+        end
     if (!can_read(addr)) return;
     present_read(addr, chance(rd_own_pct));
     random_left[SOCK]--;
@@ -364,6 +374,7 @@ module aeg_tb_llc #(
       // a presented eviction holds back snoop answers for its line
       wb_blocked = llc_wb_valid && !llc_wb_ready;
       if (wb_blocked) cnt_wb_refused++;
+      if (llc_snp_valid && !llc_snp_ready) cnt_snoop_waits++;
 
       // channel readiness
       llc_rsp_ready <= chance(rsp_ready_pct);

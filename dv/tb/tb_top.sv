@@ -1353,6 +1353,8 @@ module tb_top;
     void'($value$plusargs("link_stall=%d", link_stall));
     void'($value$plusargs("way_mask=%h", mask));
     binv_delay_max = rnd_range(40, 80);
+    binv_chase_pct = 25;
+    void'($value$plusargs("binv_chase=%d", binv_chase_pct));
     void'($value$plusargs("binv_delay=%d", binv_delay_max));
     lnk_stall_pct = link_stall;
     lnk_stall_max = 40;
@@ -1360,15 +1362,15 @@ module tb_top;
     build_pools(count);
     if (mask != 8'hff) apply_all(count, mask, 1, 1);
     active_ways = $countones(mask);
-    $display("knobs hot_sets=%0d hot_pct=%0d llc_lines=%0d llc_ready=%0d binv_delay=%0d link_stall=%0d way_mask=%h",
-             hot_sets, hot_pct, random_llc_lines, random_ready_pct, binv_delay_max, link_stall, mask);
+    $display("knobs hot_sets=%0d hot_pct=%0d llc_lines=%0d llc_ready=%0d binv_delay=%0d binv_chase=%0d link_stall=%0d way_mask=%h",
+             hot_sets, hot_pct, random_llc_lines, random_ready_pct, binv_delay_max, binv_chase_pct, link_stall, mask);
     for (int p = 0; p < 4; p++) random_phase(count, per_socket / 4, $sformatf("phase %0d", p));
     check_memory(1);
     flush_all();
     check_memory(0);
-    test_counts = $sformatf("set_back_to_back=%0d read_full_set=%0d read_binv_region=%0d wb_refused=%0d snoop_held_cycles=%0d ",
-                            cnt_set_back_to_back, cnt_read_full_set, cnt_read_binv_region, cnt_wb_refused,
-                            cov_snoop_held);
+    test_counts = $sformatf("set_back_to_back=%0d read_full_set=%0d read_binv_region=%0d snoop_waits=%0d wb_refused=%0d snoop_held_cycles=%0d ",
+                            cnt_set_back_to_back, cnt_read_full_set, cnt_read_binv_region, cnt_snoop_waits,
+                            cnt_wb_refused, cov_snoop_held);
   endtask
 
   task automatic random_phase(int count, int per_socket, string where);
