@@ -221,8 +221,9 @@ cycles, and a flit never leaves before the one ahead of it, so order is kept.
 credit stalls of the physical link. The receiving bridge's ``lnk_rx_ready`` is
 honoured. A test can hold a link through its ``hold`` input. A held link
 accepts flits as usual but delivers none past the end of the current message,
-so the flits queued meanwhile arrive at the line rate once it is let go. The model decodes header flits to count snoop messages and flags
-reserved flit types and reserved opcodes.
+so the flits queued meanwhile arrive at the line rate once it is let go. The
+model decodes header flits to count snoop messages and flags reserved flit
+types and reserved opcodes.
 
 APB tasks
 ~~~~~~~~~
@@ -293,8 +294,8 @@ the record. A completion counts as on its way from its transfer on the home's
 CompAck without a fill, which marks a dropped completion.
 
 The filter contents are read from the bank macro models at
-``g_sock[s].u_sock.u_bridge.u_rfa.g_bank[b].u_ram.g_macro[m].u_macro.mem[set]``, macro m holding
-bits 256m+255 to 256m of the set row, and the slots from
+``g_sock[s].u_sock.u_bridge.u_rfa.g_bank[b].u_ram.g_macro[m].u_macro.mem[set]``,
+macro m holding bits 256m+255 to 256m of the set row, and the slots from
 ``u_bridge.u_biv.slot_valid_q``, ``slot_region_q`` and ``slot_pres_q``. The
 port checker requires 200 quiet cycles on every port and link before these are
 read, so the write buffers have drained.
@@ -495,6 +496,9 @@ socket and the knobs below, so that the races are also met by random traffic
 and not only by the directed tests. Each knob is drawn from the seed within the
 range given, and a plusarg overrides it. A narrow way mask is applied on every
 bridge before the traffic starts, and the bridges then run with it to the end.
+The test list runs ``random_races_2s`` and ``random_races_4s`` on seed 1 and
+``random_races_3s`` on seeds 1 and 2. They apply every check of the random
+tests and require the same counts to be above zero.
 
 .. list-table:: Knobs of the random race tests
    :header-rows: 1

@@ -1,4 +1,3 @@
-// one socket of a testbench: the bridge, its LLC model and its memory model
 module aeg_tb_sock #(
     parameter int SOCK = 0,
     parameter bit PERF_LLC = 0
