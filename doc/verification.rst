@@ -221,8 +221,9 @@ cycles, and a flit never leaves before the one ahead of it, so order is kept.
 credit stalls of the physical link. The receiving bridge's ``lnk_rx_ready`` is
 honoured. A test can hold a link through its ``hold`` input. A held link
 accepts flits as usual but delivers none past the end of the current message,
-so the flits queued meanwhile arrive at the line rate once it is let go. The model decodes header flits to count snoop messages and flags
-reserved flit types and reserved opcodes.
+so the flits queued meanwhile arrive at the line rate once it is let go. The
+model decodes header flits to count snoop messages and flags reserved flit
+types and reserved opcodes.
 
 APB tasks
 ~~~~~~~~~
@@ -293,8 +294,8 @@ the record. A completion counts as on its way from its transfer on the home's
 CompAck without a fill, which marks a dropped completion.
 
 The filter contents are read from the bank macro models at
-``g_sock[s].u_sock.u_bridge.u_rfa.g_bank[b].u_ram.g_macro[m].u_macro.mem[set]``, macro m holding
-bits 256m+255 to 256m of the set row, and the slots from
+``g_sock[s].u_sock.u_bridge.u_rfa.g_bank[b].u_ram.g_macro[m].u_macro.mem[set]``,
+macro m holding bits 256m+255 to 256m of the set row, and the slots from
 ``u_bridge.u_biv.slot_valid_q``, ``slot_region_q`` and ``slot_pres_q``. The
 port checker requires 200 quiet cycles on every port and link before these are
 read, so the write buffers have drained.
@@ -495,6 +496,9 @@ socket and the knobs below, so that the races are also met by random traffic
 and not only by the directed tests. Each knob is drawn from the seed within the
 range given, and a plusarg overrides it. A narrow way mask is applied on every
 bridge before the traffic starts, and the bridges then run with it to the end.
+The test list runs ``random_races_2s`` and ``random_races_4s`` on seed 1 and
+``random_races_3s`` on seeds 1 and 2. They apply every check of the random
+tests and require the same counts to be above zero.
 
 .. list-table:: Knobs of the random race tests
    :header-rows: 1
@@ -517,7 +521,12 @@ bridge before the traffic starts, and the bridges then run with it to the end.
      - ``+llc_ready``, ``+binv_delay``
      - 30% to 45% ready, BackInv answers 40 to 80 cycles late
      - Fills and snoops wait at the LLC port, and victim regions stay in
-       their back-invalidation slots, so reads of them park
+       their back-invalidation slots
+   * - Reads behind BackInv
+     - ``+binv_chase``
+     - 25% of reads
+     - While a BackInv is outstanding, the LLC reads another line of its
+       region, so the read parks until the slot frees
    * - Link stalls
      - ``+link_stall``
      - 5% to 10% of cycles, 1 to 40 cycles each
@@ -533,6 +542,7 @@ on ``llc_req`` in consecutive cycles (``set_back_to_back``), reads accepted
 while other reads of at least as many other regions of the set as there are
 active ways were outstanding (``read_full_set``), reads of a region whose
 BackInv was outstanding at the LLC (``read_binv_region``), cycles with a
+snoop or BackInv waiting on ``llc_snp`` (``snoop_waits``), cycles with a
 WbDirty or EvictClean presented and refused (``wb_refused``), and the cover
 point ``snoop_held_cycles``. The replays are counted by the reference model.
 The counts show that the conditions arise at the ports. Cover points bound to
