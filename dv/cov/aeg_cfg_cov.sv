@@ -15,20 +15,15 @@ module aeg_cfg_cov (
   localparam [3:0] PROTOCOL = 4'd3;
 
   // error reports by source and kind
-  covergroup error_kinds_cg @(posedge clk);
-    link: coverpoint lnk_err_code iff (rst_n && lnk_err_valid) {
-      bins flit = {FLIT};
-      bins credit = {CREDIT};
-      bins protocol = {PROTOCOL};
-    }
-    home: coverpoint hom_err_code iff (rst_n && hom_err_valid) {
-      bins unexpected = {UNEXPECTED};
-    }
-    requester: coverpoint rqt_err_code iff (rst_n && rqt_err_valid) {
-      bins unexpected = {UNEXPECTED};
-    }
-  endgroup
-
-  error_kinds_cg error_kinds = new;
+  link_flit_error: cover property (@(posedge clk) disable iff (!rst_n)
+      lnk_err_valid && (lnk_err_code == FLIT));
+  link_credit_error: cover property (@(posedge clk) disable iff (!rst_n)
+      lnk_err_valid && (lnk_err_code == CREDIT));
+  link_protocol_error: cover property (@(posedge clk) disable iff (!rst_n)
+      lnk_err_valid && (lnk_err_code == PROTOCOL));
+  home_unexpected_error: cover property (@(posedge clk) disable iff (!rst_n)
+      hom_err_valid && (hom_err_code == UNEXPECTED));
+  requester_unexpected_error: cover property (@(posedge clk) disable iff (!rst_n)
+      rqt_err_valid && (rqt_err_code == UNEXPECTED));
 
 endmodule

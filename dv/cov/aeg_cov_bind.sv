@@ -56,8 +56,7 @@ bind aeg_biv aeg_biv_cov u_biv_cov (
     .clk(clk),
     .rst_n(rst_n),
     .free_mask(biv_free_mask),
-    .slot_freed(biv_slot_freed),
-    .swp_busy(biv_swp_busy)
+    .slot_freed(biv_slot_freed)
 );
 
 bind aeg_cfg aeg_cfg_cov u_cfg_cov (
