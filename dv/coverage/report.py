@@ -121,61 +121,52 @@ def main():
 
     excluded, exclusion_rows = read_exclusions(args.exclusions, args.root, errors)
 
-    # lines from the lcov data of the design files
-    lines = {}
-    current = None
-    with open(info) as lcov:
-        for number, text in enumerate(lcov, 1):
-            text = text.strip()
-            if text.startswith("SF:"):
-                current = os.path.relpath(text[3:], args.root) if os.path.isabs(text[3:]) else text[3:]
-            elif text.startswith("DA:"):
-                line, count = text[3:].split(",")[:2]
-                if current and design_file(current):
-                    key = (current, int(line))
-                    lines[key] = lines.get(key, 0) + int(count)
-            elif text.startswith(("BRDA:", "BRF:", "BRH:", "TN:", "LF:", "LH:")) or \
-                    text == "end_of_record" or not text:
-                continue
-            else:
-                errors.append(f"{info}:{number}: unparsed line")
-
-    # branches from the merged data, summed over instances
-    branches = {}
+    # every point of the design, summed over instances
+    points = {}
     for fields, count in parse_dat(merged, errors):
         name = fields.get("f", "")
-        if fields.get("t") == "branch" and design_file(name):
-            key = (name, int(fields["l"]), int(fields["n"]), fields.get("o", ""))
-            first = min(body_lines(fields), default=int(fields["l"]))
-            entry = branches.setdefault(key, [0, first])
-            entry[0] += count
-
-    def is_excluded(name, *numbers):
-        return any(number in excluded.get(name, {}) for number in numbers)
-
-    table = collections.defaultdict(lambda: [0, 0, 0, 0, 0, 0])
-    missed_lines = collections.defaultdict(list)
-    missed_branches = collections.defaultdict(list)
-    for (name, line), count in lines.items():
-        entry = table[unit_of(name)]
-        if is_excluded(name, line):
-            entry[2] += 1
+        if fields.get("t") not in ("line", "branch") or not design_file(name):
             continue
-        entry[0] += 1
-        if count:
-            entry[1] += 1
-        else:
-            missed_lines[name].append(line)
-    for (name, line, column, kind), (count, first) in branches.items():
+        key = (name, int(fields["l"]), int(fields["n"]), fields["t"], fields.get("o", ""))
+        entry = points.setdefault(key, [0, body_lines(fields)])
+        entry[0] += count
+
+    # a point is left out when an excluded line is in its body, or is its own line when it
+    # has no body
+    table = collections.defaultdict(lambda: [0, 0, 0, 0, 0, 0])
+    line_hit = {}
+    line_out = set()
+    missed_branches = collections.defaultdict(list)
+    for (name, line, column, kind, arm), (count, body) in points.items():
+        marks = excluded.get(name, {})
+        out_here = any(number in marks for number in (body or {line}))
+        is_branch = kind == "branch" or arm != "block"
+        for number in body:
+            if out_here:
+                line_out.add((name, number))
+            else:
+                line_hit[(name, number)] = line_hit.get((name, number), False) or count > 0
         entry = table[unit_of(name)]
-        if is_excluded(name, line, first):
+        if not is_branch:
+            continue
+        if out_here:
             entry[5] += 1
             continue
         entry[3] += 1
         if count:
             entry[4] += 1
         else:
-            missed_branches[name].append(f"{line}:{kind}")
+            missed_branches[name].append(f"{line}:{arm}")
+    missed_lines = collections.defaultdict(list)
+    for (name, number), hit in line_hit.items():
+        entry = table[unit_of(name)]
+        entry[0] += 1
+        if hit:
+            entry[1] += 1
+        else:
+            missed_lines[name].append(number)
+    for name, number in line_out - set(line_hit):
+        table[unit_of(name)][2] += 1
 
     def percent(hit, total):
         return 100.0 * hit / total if total else 100.0
