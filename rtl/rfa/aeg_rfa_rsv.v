@@ -40,9 +40,6 @@ module aeg_rfa_rsv (
 
   // candidates of a pick: the queue and the record written at the end of this cycle
   localparam N = QN + 1;
-  localparam ID_W = AEG_RQT_W;
-
-  `include "aeg_onehot.vh"
 
   integer e;
   integer x;
@@ -101,57 +98,69 @@ module aeg_rfa_rsv (
   end
 
   // oldest waiter of each reserved set, and of the sets without a reservation
+  // each pick is a tree of two-way choices, the left one when it has a record
+  localparam PICK_N = 128;
+  localparam PICK_L = 7;
+  localparam IDX_W = 7;
+  localparam PICK_W = IDX_W + 1 + AEG_RQT_W + KEY_W;
+
+  // set compares of the records with each reservation, kept beside the queue
+  reg [QN-1:0] match_q[0:RSV_N-1];
   reg [N-1:0] key_match[0:RSV_N-1];
   reg [N-1:0] covered;
-  reg [N-1:0] same_oh[0:RSV_N-1];
-  reg [N-1:0] any_oh;
+  reg [PICK_N*PICK_W-1:0] pick_data;
+
+  function [PICK_W:0] first_rec;
+    input [PICK_N-1:0] vec;
+    input [PICK_N*PICK_W-1:0] data;
+    integer level;
+    integer k;
+    reg [PICK_N-1:0] found;
+    reg [PICK_N*PICK_W-1:0] sel;
+    begin
+      found = vec;
+      sel = data;
+      for (level = 0; level < PICK_L; level = level + 1) begin
+        for (k = 0; k < (PICK_N >> (level + 1)); k = k + 1) begin
+          sel[k*PICK_W+:PICK_W] = found[2*k] ? sel[2*k*PICK_W+:PICK_W] :
+              sel[(2*k+1)*PICK_W+:PICK_W];
+          found[k] = found[2*k] | found[2*k+1];
+        end
+      end
+      first_rec = {found[0], sel[PICK_W-1:0]};
+    end
+  endfunction
+
+  reg [PICK_W:0] same_rec[0:RSV_N-1];
+  reg [PICK_W:0] any_rec;
+  reg [IDX_W-1:0] idx_const;
 
   always @(*) begin
+    pick_data = {(PICK_N * PICK_W) {1'b0}};
+    for (i = 0; i < N; i = i + 1) begin
+      idx_const = i[IDX_W-1:0];
+      pick_data[i*PICK_W+:PICK_W] = {idx_const, cand_sweep[i], cand_id[i*AEG_RQT_W+:AEG_RQT_W],
+          cand_key[i*KEY_W+:KEY_W]};
+    end
     covered = {N{1'b0}};
     for (e = 0; e < RSV_N; e = e + 1) begin
-      for (i = 0; i < N; i = i + 1) begin
-        key_match[e][i] = rsv_valid_q[e] && (cand_key[i*KEY_W+:KEY_W] == rsv_key_q[e]);
-      end
+      key_match[e] = {rsv_valid_q[e] && (ins_key_q == rsv_key_q[e]), match_q[e]};
       covered = covered | key_match[e];
-      same_oh[e] = lowest(cand & key_match[e]);
+      same_rec[e] = first_rec({{(PICK_N - N) {1'b0}}, cand & key_match[e]}, pick_data);
     end
-    any_oh = lowest(cand & ~covered);
+    any_rec = first_rec({{(PICK_N - N) {1'b0}}, cand & ~covered}, pick_data);
   end
-
-  function [AEG_RQT_W-1:0] id_at;
-    input [N-1:0] onehot;
-    input [N*AEG_RQT_W-1:0] ids;
-    integer k;
-    begin
-      id_at = {AEG_RQT_W{1'b0}};
-      for (k = 0; k < N; k = k + 1) begin
-        id_at = id_at | (ids[k*AEG_RQT_W+:AEG_RQT_W] & {AEG_RQT_W{onehot[k]}});
-      end
-    end
-  endfunction
-
-  function [KEY_W-1:0] key_at;
-    input [N-1:0] onehot;
-    input [N*KEY_W-1:0] keys;
-    integer k;
-    begin
-      key_at = {KEY_W{1'b0}};
-      for (k = 0; k < N; k = k + 1) begin
-        key_at = key_at | (keys[k*KEY_W+:KEY_W] & {KEY_W{onehot[k]}});
-      end
-    end
-  endfunction
 
   // registered picks, used by the releases and the resolution of the next cycle
   reg [RSV_N-1:0] same_found_q;
   reg [RSV_N-1:0] same_sweep_q;
   reg [AEG_RQT_W-1:0] same_id_q[0:RSV_N-1];
-  reg [ID_W-1:0] same_idx_q[0:RSV_N-1];
+  reg [IDX_W-1:0] same_idx_q[0:RSV_N-1];
   reg any_found_q;
   reg any_sweep_q;
   reg [AEG_RQT_W-1:0] any_id_q;
   reg [KEY_W-1:0] any_key_q;
-  reg [ID_W-1:0] any_idx_q;
+  reg [IDX_W-1:0] any_idx_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -159,22 +168,17 @@ module aeg_rfa_rsv (
       any_found_q  <= 1'b0;
     end else begin
       for (e = 0; e < RSV_N; e = e + 1) begin
-        same_found_q[e] <= |same_oh[e];
+        same_found_q[e] <= same_rec[e][PICK_W];
       end
-      any_found_q <= |any_oh;
+      any_found_q <= any_rec[PICK_W];
     end
   end
 
   always @(posedge clk) begin
     for (e = 0; e < RSV_N; e = e + 1) begin
-      same_sweep_q[e] <= |(same_oh[e] & cand_sweep);
-      same_id_q[e] <= id_at(same_oh[e], cand_id);
-      same_idx_q[e] <= encode(same_oh[e]);
+      {same_idx_q[e], same_sweep_q[e], same_id_q[e]} <= same_rec[e][PICK_W-1:KEY_W];
     end
-    any_sweep_q <= |(any_oh & cand_sweep);
-    any_id_q <= id_at(any_oh, cand_id);
-    any_key_q <= key_at(any_oh, cand_key);
-    any_idx_q <= encode(any_oh);
+    {any_idx_q, any_sweep_q, any_id_q, any_key_q} <= any_rec[PICK_W-1:0];
   end
 
   // p2 match of the op's set
@@ -468,6 +472,48 @@ module aeg_rfa_rsv (
         q_sweep_q[i] <= q_sweep_q[(i+1)%QN];
         q_id_q[i*AEG_RQT_W+:AEG_RQT_W] <= q_id_q[((i+1)%QN)*AEG_RQT_W+:AEG_RQT_W];
         q_key_q[i*KEY_W+:KEY_W] <= q_key_q[((i+1)%QN)*KEY_W+:KEY_W];
+      end
+    end
+  end
+
+  // the compares move with their records, and a reservation that changes
+  // its set is compared again, from the records before the move
+  reg [QN-1:0] take_here;
+  reg [QN-1:0] res_here;
+
+  always @(*) begin
+    for (i = 0; i < QN; i = i + 1) begin
+      take_here[i] = (q_key_q[i*KEY_W+:KEY_W] == bankset_p3);
+      res_here[i]  = (q_key_q[i*KEY_W+:KEY_W] == res_key);
+    end
+  end
+
+  wire ins_take = (ins_key_q == bankset_p3);
+  wire ins_res = (ins_key_q == res_key);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (e = 0; e < RSV_N; e = e + 1) begin
+        match_q[e] <= {QN{1'b0}};
+      end
+    end else begin
+      for (e = 0; e < RSV_N; e = e + 1) begin
+        for (i = 0; i < QN; i = i + 1) begin
+          if (ins_q && tail_oh[i]) begin
+            match_q[e][i] <= take_mask[e] ? ins_take : (res_mask[e] ? (res_assign && ins_res) :
+                (rsv_valid_q[e] && (ins_key_q == rsv_key_q[e])));
+          end else if (shift[i]) begin
+            if (i < QN - 1) begin
+              match_q[e][i] <= take_mask[e] ? take_here[(i+1)%QN] :
+                  (res_mask[e] ? (res_assign && res_here[(i+1)%QN]) : match_q[e][(i+1)%QN]);
+            end else begin
+              match_q[e][i] <= 1'b0;
+            end
+          end else begin
+            match_q[e][i] <= take_mask[e] ? take_here[i] :
+                (res_mask[e] ? (res_assign && res_here[i]) : match_q[e][i]);
+          end
+        end
       end
     end
   end
