@@ -78,20 +78,15 @@ module aeg_rfa_rsv (
   wire read_p3 = (type_p3 == AEG_OP_RD_SHARED) || (type_p3 == AEG_OP_RD_OWN);
   wire swp_evict_p3 = (type_p3 == AEG_OP_SWP_WAY) || (type_p3 == AEG_OP_SWP_FLUSH);
 
-  // record removed this cycle, and the pick candidates
-  reg [QN-1:0] rem_hit;
+  // record removed this cycle, found in the cycle before, and the pick candidates
+  reg [QN-1:0] rem_hit_q;
   reg [N-1:0] cand;
   reg [N-1:0] cand_sweep;
   reg [N*AEG_RQT_W-1:0] cand_id;
   reg [N*KEY_W-1:0] cand_key;
 
   always @(*) begin
-    for (i = 0; i < QN; i = i + 1) begin
-      rem_hit[i] = rem_q && q_valid_q[i] && (q_sweep_q[i] == rem_sweep_q) &&
-          (rem_sweep_q ? (q_key_q[i*KEY_W+:KEY_W] == rem_key_q) :
-          (q_id_q[i*AEG_RQT_W+:AEG_RQT_W] == rem_id_q));
-    end
-    cand = {ins_q, q_valid_q & ~rem_hit};
+    cand = {ins_q, q_valid_q & ~rem_hit_q};
     cand_sweep = {ins_sweep_q, q_sweep_q};
     cand_id = {ins_id_q, q_id_q};
     cand_key = {ins_key_q, q_key_q};
@@ -152,23 +147,24 @@ module aeg_rfa_rsv (
   end
 
   // registered picks, used by the releases and the resolution of the next cycle
-  reg [RSV_N-1:0] same_found_q;
+  // a set's oldest record goes first unless a record of a set without a
+  // reservation is older, which is decided here too
+  reg [RSV_N-1:0] same_first_q;
   reg [RSV_N-1:0] same_sweep_q;
   reg [AEG_RQT_W-1:0] same_id_q[0:RSV_N-1];
-  reg [IDX_W-1:0] same_idx_q[0:RSV_N-1];
   reg any_found_q;
   reg any_sweep_q;
   reg [AEG_RQT_W-1:0] any_id_q;
   reg [KEY_W-1:0] any_key_q;
-  reg [IDX_W-1:0] any_idx_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      same_found_q <= {RSV_N{1'b0}};
+      same_first_q <= {RSV_N{1'b0}};
       any_found_q  <= 1'b0;
     end else begin
       for (e = 0; e < RSV_N; e = e + 1) begin
-        same_found_q[e] <= same_rec[e][PICK_W];
+        same_first_q[e] <= same_rec[e][PICK_W] &&
+            (!any_rec[PICK_W] || (same_rec[e][PICK_W-1-:IDX_W] < any_rec[PICK_W-1-:IDX_W]));
       end
       any_found_q <= any_rec[PICK_W];
     end
@@ -176,9 +172,9 @@ module aeg_rfa_rsv (
 
   always @(posedge clk) begin
     for (e = 0; e < RSV_N; e = e + 1) begin
-      {same_idx_q[e], same_sweep_q[e], same_id_q[e]} <= same_rec[e][PICK_W-1:KEY_W];
+      {same_sweep_q[e], same_id_q[e]} <= same_rec[e][PICK_W-IDX_W-1:KEY_W];
     end
-    {any_idx_q, any_sweep_q, any_id_q, any_key_q} <= any_rec[PICK_W-1:0];
+    {any_sweep_q, any_id_q, any_key_q} <= any_rec[PICK_W-IDX_W-1:0];
   end
 
   // p2 match of the op's set
@@ -197,7 +193,7 @@ module aeg_rfa_rsv (
       own_swp_p2[e] = match_p2[e] && !rsv_pend_q[e] && rsv_sweep_q[e];
     end
     for (i = 0; i < QN; i = i + 1) begin
-      swp_rec_hit[i] = q_valid_q[i] && !rem_hit[i] && q_sweep_q[i] &&
+      swp_rec_hit[i] = q_valid_q[i] && !rem_hit_q[i] && q_sweep_q[i] &&
           (q_key_q[i*KEY_W+:KEY_W] == bankset_p2);
     end
   end
@@ -271,7 +267,7 @@ module aeg_rfa_rsv (
 
   always @(*) begin
     for (e = 0; e < RSV_N; e = e + 1) begin
-      same_ok[e] = same_found_q[e] && (!any_found_q || (same_idx_q[e] < any_idx_q)) &&
+      same_ok[e] = same_first_q[e] &&
           !(rem_q && (rem_sweep_q == same_sweep_q[e]) &&
           (rem_sweep_q ? (rem_key_q == rsv_key_q[e]) : (rem_id_q == same_id_q[e])));
     end
@@ -306,7 +302,7 @@ module aeg_rfa_rsv (
     res_same = 1'b0;
     res_key  = any_key_q;
     for (e = 0; e < RSV_N; e = e + 1) begin
-      if (pend_pick[e] && same_found_q[e] && (!any_found_q || (same_idx_q[e] < any_idx_q))) begin
+      if (pend_pick[e] && same_first_q[e]) begin
         res_same = 1'b1;
         res_key  = rsv_key_q[e];
       end
@@ -446,7 +442,7 @@ module aeg_rfa_rsv (
 
   // entries at and above the removed one move down, a log-depth prefix or
   always @(*) begin
-    shift = rem_hit;
+    shift = rem_hit_q;
     for (x = 1; x < QN; x = x + x) begin
       shift = shift | (shift << x);
     end
@@ -473,6 +469,58 @@ module aeg_rfa_rsv (
         q_id_q[i*AEG_RQT_W+:AEG_RQT_W] <= q_id_q[((i+1)%QN)*AEG_RQT_W+:AEG_RQT_W];
         q_key_q[i*KEY_W+:KEY_W] <= q_key_q[((i+1)%QN)*KEY_W+:KEY_W];
       end
+    end
+  end
+
+  // the record to remove is found now, in the places it takes after this
+  // cycle's move, so the removal next cycle starts from a register. the
+  // op's own record or the one passed to, and the resolution's, are
+  // searched apart because the choice between them comes late.
+  wire tgt_sweep = own_p3 ? pass_sweep : swp_evict_p3;
+  wire [AEG_RQT_W-1:0] tgt_id = own_p3 ? pass_id : id_p3;
+  reg [QN-1:0] tgt_here;
+  reg [QN-1:0] res_rec_here;
+  reg [QN-1:0] rem_hit_next;
+
+  function rec_is;
+    input valid;
+    input sweep;
+    input [AEG_RQT_W-1:0] id;
+    input [KEY_W-1:0] key;
+    input want_sweep;
+    input [AEG_RQT_W-1:0] want_id;
+    input [KEY_W-1:0] want_key;
+    begin
+      rec_is = valid && (sweep == want_sweep) && (want_sweep ? (key == want_key) : (id == want_id));
+    end
+  endfunction
+
+  always @(*) begin
+    for (i = 0; i < QN; i = i + 1) begin
+      tgt_here[i] = rec_is(q_valid_q[i] && !rem_hit_q[i], q_sweep_q[i], q_id_q[i*AEG_RQT_W+:AEG_RQT_W],
+          q_key_q[i*KEY_W+:KEY_W], tgt_sweep, tgt_id, bankset_p3);
+      res_rec_here[i] = rec_is(q_valid_q[i] && !rem_hit_q[i], q_sweep_q[i],
+          q_id_q[i*AEG_RQT_W+:AEG_RQT_W], q_key_q[i*KEY_W+:KEY_W], res_sweep, res_id, res_key);
+    end
+    for (i = 0; i < QN; i = i + 1) begin
+      if (ins_q && tail_oh[i]) begin
+        rem_hit_next[i] = ((rem_self || pass) &&
+            rec_is(1'b1, ins_sweep_q, ins_id_q, ins_key_q, tgt_sweep, tgt_id, bankset_p3)) ||
+            (res_assign && rec_is(1'b1, ins_sweep_q, ins_id_q, ins_key_q, res_sweep, res_id, res_key));
+      end else if (shift[i]) begin
+        rem_hit_next[i] = (i < QN - 1) && (((rem_self || pass) && tgt_here[(i+1)%QN]) ||
+            (res_assign && res_rec_here[(i+1)%QN]));
+      end else begin
+        rem_hit_next[i] = ((rem_self || pass) && tgt_here[i]) || (res_assign && res_rec_here[i]);
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rem_hit_q <= {QN{1'b0}};
+    end else begin
+      rem_hit_q <= rem_hit_next;
     end
   end
 
