@@ -40,9 +40,6 @@ module aeg_rfa_rsv (
 
   // candidates of a pick: the queue and the record written at the end of this cycle
   localparam N = QN + 1;
-  localparam ID_W = AEG_RQT_W;
-
-  `include "aeg_onehot.vh"
 
   integer e;
   integer x;
@@ -81,100 +78,103 @@ module aeg_rfa_rsv (
   wire read_p3 = (type_p3 == AEG_OP_RD_SHARED) || (type_p3 == AEG_OP_RD_OWN);
   wire swp_evict_p3 = (type_p3 == AEG_OP_SWP_WAY) || (type_p3 == AEG_OP_SWP_FLUSH);
 
-  // record removed this cycle, and the pick candidates
-  reg [QN-1:0] rem_hit;
+  // record removed this cycle, found in the cycle before, and the pick candidates
+  reg [QN-1:0] rem_hit_q;
   reg [N-1:0] cand;
   reg [N-1:0] cand_sweep;
   reg [N*AEG_RQT_W-1:0] cand_id;
   reg [N*KEY_W-1:0] cand_key;
 
   always @(*) begin
-    for (i = 0; i < QN; i = i + 1) begin
-      rem_hit[i] = rem_q && q_valid_q[i] && (q_sweep_q[i] == rem_sweep_q) &&
-          (rem_sweep_q ? (q_key_q[i*KEY_W+:KEY_W] == rem_key_q) :
-          (q_id_q[i*AEG_RQT_W+:AEG_RQT_W] == rem_id_q));
-    end
-    cand = {ins_q, q_valid_q & ~rem_hit};
+    cand = {ins_q, q_valid_q & ~rem_hit_q};
     cand_sweep = {ins_sweep_q, q_sweep_q};
     cand_id = {ins_id_q, q_id_q};
     cand_key = {ins_key_q, q_key_q};
   end
 
   // oldest waiter of each reserved set, and of the sets without a reservation
+  // each pick is a tree of two-way choices, the left one when it has a record
+  localparam PICK_N = 128;
+  localparam PICK_L = 7;
+  localparam IDX_W = 7;
+  localparam PICK_W = IDX_W + 1 + AEG_RQT_W + KEY_W;
+
+  // set compares of the records with each reservation, kept beside the queue
+  reg [QN-1:0] match_q[0:RSV_N-1];
   reg [N-1:0] key_match[0:RSV_N-1];
   reg [N-1:0] covered;
-  reg [N-1:0] same_oh[0:RSV_N-1];
-  reg [N-1:0] any_oh;
+  reg [PICK_N*PICK_W-1:0] pick_data;
+
+  function [PICK_W:0] first_rec;
+    input [PICK_N-1:0] vec;
+    input [PICK_N*PICK_W-1:0] data;
+    integer level;
+    integer k;
+    reg [PICK_N-1:0] found;
+    reg [PICK_N*PICK_W-1:0] sel;
+    begin
+      found = vec;
+      sel = data;
+      for (level = 0; level < PICK_L; level = level + 1) begin
+        for (k = 0; k < (PICK_N >> (level + 1)); k = k + 1) begin
+          sel[k*PICK_W+:PICK_W] = found[2*k] ? sel[2*k*PICK_W+:PICK_W] :
+              sel[(2*k+1)*PICK_W+:PICK_W];
+          found[k] = found[2*k] | found[2*k+1];
+        end
+      end
+      first_rec = {found[0], sel[PICK_W-1:0]};
+    end
+  endfunction
+
+  reg [PICK_W:0] same_rec[0:RSV_N-1];
+  reg [PICK_W:0] any_rec;
+  reg [IDX_W-1:0] idx_const;
 
   always @(*) begin
+    pick_data = {(PICK_N * PICK_W) {1'b0}};
+    for (i = 0; i < N; i = i + 1) begin
+      idx_const = i[IDX_W-1:0];
+      pick_data[i*PICK_W+:PICK_W] = {idx_const, cand_sweep[i], cand_id[i*AEG_RQT_W+:AEG_RQT_W],
+          cand_key[i*KEY_W+:KEY_W]};
+    end
     covered = {N{1'b0}};
     for (e = 0; e < RSV_N; e = e + 1) begin
-      for (i = 0; i < N; i = i + 1) begin
-        key_match[e][i] = rsv_valid_q[e] && (cand_key[i*KEY_W+:KEY_W] == rsv_key_q[e]);
-      end
+      key_match[e] = {rsv_valid_q[e] && (ins_key_q == rsv_key_q[e]), match_q[e]};
       covered = covered | key_match[e];
-      same_oh[e] = lowest(cand & key_match[e]);
+      same_rec[e] = first_rec({{(PICK_N - N) {1'b0}}, cand & key_match[e]}, pick_data);
     end
-    any_oh = lowest(cand & ~covered);
+    any_rec = first_rec({{(PICK_N - N) {1'b0}}, cand & ~covered}, pick_data);
   end
 
-  function [AEG_RQT_W-1:0] id_at;
-    input [N-1:0] onehot;
-    input [N*AEG_RQT_W-1:0] ids;
-    integer k;
-    begin
-      id_at = {AEG_RQT_W{1'b0}};
-      for (k = 0; k < N; k = k + 1) begin
-        id_at = id_at | (ids[k*AEG_RQT_W+:AEG_RQT_W] & {AEG_RQT_W{onehot[k]}});
-      end
-    end
-  endfunction
-
-  function [KEY_W-1:0] key_at;
-    input [N-1:0] onehot;
-    input [N*KEY_W-1:0] keys;
-    integer k;
-    begin
-      key_at = {KEY_W{1'b0}};
-      for (k = 0; k < N; k = k + 1) begin
-        key_at = key_at | (keys[k*KEY_W+:KEY_W] & {KEY_W{onehot[k]}});
-      end
-    end
-  endfunction
-
   // registered picks, used by the releases and the resolution of the next cycle
-  reg [RSV_N-1:0] same_found_q;
+  // a set's oldest record goes first unless a record of a set without a
+  // reservation is older, which is decided here too
+  reg [RSV_N-1:0] same_first_q;
   reg [RSV_N-1:0] same_sweep_q;
   reg [AEG_RQT_W-1:0] same_id_q[0:RSV_N-1];
-  reg [ID_W-1:0] same_idx_q[0:RSV_N-1];
   reg any_found_q;
   reg any_sweep_q;
   reg [AEG_RQT_W-1:0] any_id_q;
   reg [KEY_W-1:0] any_key_q;
-  reg [ID_W-1:0] any_idx_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      same_found_q <= {RSV_N{1'b0}};
+      same_first_q <= {RSV_N{1'b0}};
       any_found_q  <= 1'b0;
     end else begin
       for (e = 0; e < RSV_N; e = e + 1) begin
-        same_found_q[e] <= |same_oh[e];
+        same_first_q[e] <= same_rec[e][PICK_W] &&
+            (!any_rec[PICK_W] || (same_rec[e][PICK_W-1-:IDX_W] < any_rec[PICK_W-1-:IDX_W]));
       end
-      any_found_q <= |any_oh;
+      any_found_q <= any_rec[PICK_W];
     end
   end
 
   always @(posedge clk) begin
     for (e = 0; e < RSV_N; e = e + 1) begin
-      same_sweep_q[e] <= |(same_oh[e] & cand_sweep);
-      same_id_q[e] <= id_at(same_oh[e], cand_id);
-      same_idx_q[e] <= encode(same_oh[e]);
+      {same_sweep_q[e], same_id_q[e]} <= same_rec[e][PICK_W-IDX_W-1:KEY_W];
     end
-    any_sweep_q <= |(any_oh & cand_sweep);
-    any_id_q <= id_at(any_oh, cand_id);
-    any_key_q <= key_at(any_oh, cand_key);
-    any_idx_q <= encode(any_oh);
+    {any_sweep_q, any_id_q, any_key_q} <= any_rec[PICK_W-IDX_W-1:0];
   end
 
   // p2 match of the op's set
@@ -193,7 +193,7 @@ module aeg_rfa_rsv (
       own_swp_p2[e] = match_p2[e] && !rsv_pend_q[e] && rsv_sweep_q[e];
     end
     for (i = 0; i < QN; i = i + 1) begin
-      swp_rec_hit[i] = q_valid_q[i] && !rem_hit[i] && q_sweep_q[i] &&
+      swp_rec_hit[i] = q_valid_q[i] && !rem_hit_q[i] && q_sweep_q[i] &&
           (q_key_q[i*KEY_W+:KEY_W] == bankset_p2);
     end
   end
@@ -267,7 +267,7 @@ module aeg_rfa_rsv (
 
   always @(*) begin
     for (e = 0; e < RSV_N; e = e + 1) begin
-      same_ok[e] = same_found_q[e] && (!any_found_q || (same_idx_q[e] < any_idx_q)) &&
+      same_ok[e] = same_first_q[e] &&
           !(rem_q && (rem_sweep_q == same_sweep_q[e]) &&
           (rem_sweep_q ? (rem_key_q == rsv_key_q[e]) : (rem_id_q == same_id_q[e])));
     end
@@ -302,7 +302,7 @@ module aeg_rfa_rsv (
     res_same = 1'b0;
     res_key  = any_key_q;
     for (e = 0; e < RSV_N; e = e + 1) begin
-      if (pend_pick[e] && same_found_q[e] && (!any_found_q || (same_idx_q[e] < any_idx_q))) begin
+      if (pend_pick[e] && same_first_q[e]) begin
         res_same = 1'b1;
         res_key  = rsv_key_q[e];
       end
@@ -442,7 +442,7 @@ module aeg_rfa_rsv (
 
   // entries at and above the removed one move down, a log-depth prefix or
   always @(*) begin
-    shift = rem_hit;
+    shift = rem_hit_q;
     for (x = 1; x < QN; x = x + x) begin
       shift = shift | (shift << x);
     end
@@ -468,6 +468,100 @@ module aeg_rfa_rsv (
         q_sweep_q[i] <= q_sweep_q[(i+1)%QN];
         q_id_q[i*AEG_RQT_W+:AEG_RQT_W] <= q_id_q[((i+1)%QN)*AEG_RQT_W+:AEG_RQT_W];
         q_key_q[i*KEY_W+:KEY_W] <= q_key_q[((i+1)%QN)*KEY_W+:KEY_W];
+      end
+    end
+  end
+
+  // the record to remove is found now, in the places it takes after this
+  // cycle's move, so the removal next cycle starts from a register. the
+  // op's own record or the one passed to, and the resolution's, are
+  // searched apart because the choice between them comes late.
+  wire tgt_sweep = own_p3 ? pass_sweep : swp_evict_p3;
+  wire [AEG_RQT_W-1:0] tgt_id = own_p3 ? pass_id : id_p3;
+  reg [QN-1:0] tgt_here;
+  reg [QN-1:0] res_rec_here;
+  reg [QN-1:0] rem_hit_next;
+
+  function rec_is;
+    input valid;
+    input sweep;
+    input [AEG_RQT_W-1:0] id;
+    input [KEY_W-1:0] key;
+    input want_sweep;
+    input [AEG_RQT_W-1:0] want_id;
+    input [KEY_W-1:0] want_key;
+    begin
+      rec_is = valid && (sweep == want_sweep) && (want_sweep ? (key == want_key) : (id == want_id));
+    end
+  endfunction
+
+  always @(*) begin
+    for (i = 0; i < QN; i = i + 1) begin
+      tgt_here[i] = rec_is(q_valid_q[i] && !rem_hit_q[i], q_sweep_q[i], q_id_q[i*AEG_RQT_W+:AEG_RQT_W],
+          q_key_q[i*KEY_W+:KEY_W], tgt_sweep, tgt_id, bankset_p3);
+      res_rec_here[i] = rec_is(q_valid_q[i] && !rem_hit_q[i], q_sweep_q[i],
+          q_id_q[i*AEG_RQT_W+:AEG_RQT_W], q_key_q[i*KEY_W+:KEY_W], res_sweep, res_id, res_key);
+    end
+    for (i = 0; i < QN; i = i + 1) begin
+      if (ins_q && tail_oh[i]) begin
+        rem_hit_next[i] = ((rem_self || pass) &&
+            rec_is(1'b1, ins_sweep_q, ins_id_q, ins_key_q, tgt_sweep, tgt_id, bankset_p3)) ||
+            (res_assign && rec_is(1'b1, ins_sweep_q, ins_id_q, ins_key_q, res_sweep, res_id, res_key));
+      end else if (shift[i]) begin
+        rem_hit_next[i] = (i < QN - 1) && (((rem_self || pass) && tgt_here[(i+1)%QN]) ||
+            (res_assign && res_rec_here[(i+1)%QN]));
+      end else begin
+        rem_hit_next[i] = ((rem_self || pass) && tgt_here[i]) || (res_assign && res_rec_here[i]);
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rem_hit_q <= {QN{1'b0}};
+    end else begin
+      rem_hit_q <= rem_hit_next;
+    end
+  end
+
+  // the compares move with their records, and a reservation that changes
+  // its set is compared again, from the records before the move
+  reg [QN-1:0] take_here;
+  reg [QN-1:0] res_here;
+
+  always @(*) begin
+    for (i = 0; i < QN; i = i + 1) begin
+      take_here[i] = (q_key_q[i*KEY_W+:KEY_W] == bankset_p3);
+      res_here[i]  = (q_key_q[i*KEY_W+:KEY_W] == res_key);
+    end
+  end
+
+  wire ins_take = (ins_key_q == bankset_p3);
+  wire ins_res = (ins_key_q == res_key);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (e = 0; e < RSV_N; e = e + 1) begin
+        match_q[e] <= {QN{1'b0}};
+      end
+    end else begin
+      for (e = 0; e < RSV_N; e = e + 1) begin
+        for (i = 0; i < QN; i = i + 1) begin
+          if (ins_q && tail_oh[i]) begin
+            match_q[e][i] <= take_mask[e] ? ins_take : (res_mask[e] ? (res_assign && ins_res) :
+                (rsv_valid_q[e] && (ins_key_q == rsv_key_q[e])));
+          end else if (shift[i]) begin
+            if (i < QN - 1) begin
+              match_q[e][i] <= take_mask[e] ? take_here[(i+1)%QN] :
+                  (res_mask[e] ? (res_assign && res_here[(i+1)%QN]) : match_q[e][(i+1)%QN]);
+            end else begin
+              match_q[e][i] <= 1'b0;
+            end
+          end else begin
+            match_q[e][i] <= take_mask[e] ? take_here[i] :
+                (res_mask[e] ? (res_assign && res_here[i]) : match_q[e][i]);
+          end
+        end
       end
     end
   end
