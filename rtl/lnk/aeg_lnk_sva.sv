@@ -202,8 +202,15 @@ module aeg_lnk_sva (
   wire [1:0] local_pop = {aeg_lnk.u_local_wb.pop, aeg_lnk.u_local_rd.pop};
   wire [LOCAL_COUNT_W-1:0] local_count[2];
 
+  wire [LOCAL_DEPTH-1:0] local_write_hot[2];
+  wire [LOCAL_DEPTH-1:0] local_read_hot[2];
+
   assign local_count[0] = aeg_lnk.u_local_rd.count_q;
   assign local_count[1] = aeg_lnk.u_local_wb.count_q;
+  assign local_write_hot[0] = aeg_lnk.u_local_rd.write_hot_q;
+  assign local_write_hot[1] = aeg_lnk.u_local_wb.write_hot_q;
+  assign local_read_hot[0] = aeg_lnk.u_local_rd.read_hot_q;
+  assign local_read_hot[1] = aeg_lnk.u_local_wb.read_hot_q;
 
   genvar c;
   generate
@@ -215,6 +222,9 @@ module aeg_lnk_sva (
       assert property (@(posedge clk) disable iff (off) local_pop[c] |-> local_count[c] != 0);
       a_count :
       assert property (@(posedge clk) disable iff (off) local_count[c] <= LOCAL_DEPTH);
+      a_pointers :
+      assert property (@(posedge clk) disable iff (off)
+          $onehot(local_write_hot[c]) && $onehot(local_read_hot[c]));
     end
   endgenerate
 
