@@ -351,17 +351,17 @@ module aeg_snp (
   reg wbq_park_valid_q;
   reg [AEG_SNP_W-1:0] wbq_park_id_q;
   reg [AEG_LINE_W-1:0] wbq_park_addr_q;
-  reg wbq_park_any;
-  reg [AEG_SNP_W-1:0] wbq_park_pick;
-  always @(*) begin : b_park_pick
+
+  // lowest waiting tracker, one-hot so the address is an and-or of the records
+  wire wbq_park_any = |trk_wbq_wait;
+  wire [AEG_SNP_N-1:0] wbq_park_hot = lowest(trk_wbq_wait);
+  wire [AEG_SNP_W-1:0] wbq_park_pick = encode(wbq_park_hot);
+  reg [AEG_LINE_W-1:0] wbq_park_pick_addr;
+  always @(*) begin : b_park_addr
     integer i;
-    wbq_park_any  = 1'b0;
-    wbq_park_pick = {AEG_SNP_W{1'b0}};
-    for (i = AEG_SNP_N - 1; i >= 0; i = i - 1) begin
-      if (trk_wbq_wait[i]) begin
-        wbq_park_any  = 1'b1;
-        wbq_park_pick = i[AEG_SNP_W-1:0];
-      end
+    wbq_park_pick_addr = {AEG_LINE_W{1'b0}};
+    for (i = 0; i < AEG_SNP_N; i = i + 1) begin
+      wbq_park_pick_addr = wbq_park_pick_addr | (trk_addr_q[i] & {AEG_LINE_W{wbq_park_hot[i]}});
     end
   end
 
@@ -432,7 +432,7 @@ module aeg_snp (
   always @(posedge clk) begin
     if (!wbq_park_valid_q) begin
       wbq_park_id_q   <= wbq_park_pick;
-      wbq_park_addr_q <= addr_rows[wbq_park_pick*AEG_LINE_W+:AEG_LINE_W];
+      wbq_park_addr_q <= wbq_park_pick_addr;
     end
   end
 
