@@ -6,3 +6,7 @@ rtl/lnk/aeg_lnk_sva.sv
 rtl/rfa/aeg_rfa_sva.sv
 rtl/rqt/aeg_rqt_sva.sv
 rtl/snp/aeg_snp_sva.sv
+rtl/lnk/aeg_lnk_fifo_sva.sv
+rtl/lnk/aeg_lnk_local_queue_sva.sv
+rtl/lnk/aeg_lnk_merge_sva.sv
+rtl/lnk/aeg_lnk_tx_sva.sv
