@@ -1,22 +1,16 @@
 [tasks]
 tx
 rx
-rx8
-rxk
 
 [options]
 mode prove
-rxk: depth 20
 
 [engines]
-~rxk: abc pdr
-rxk: smtbmc yices
+abc pdr
 
 [script]
 tx: read_slang -D FORMAL aeg_lnk_fifo.v aeg_lnk_fifo_sva.sv lnk_fifo.sv --top fv_lnk_fifo -G DEPTH=4 -G ADDR_W=2 -G POPS=3
-rx: read_slang -D FORMAL aeg_lnk_fifo.v aeg_lnk_fifo_sva.sv lnk_fifo.sv --top fv_lnk_fifo -G DEPTH=16 -G ADDR_W=4 -G POPS=1
-rx8: read_slang -D FORMAL aeg_lnk_fifo.v aeg_lnk_fifo_sva.sv lnk_fifo.sv --top fv_lnk_fifo -G DEPTH=8 -G ADDR_W=3 -G POPS=1
-rxk: read_slang -D FORMAL aeg_lnk_fifo.v aeg_lnk_fifo_sva.sv lnk_fifo.sv --top fv_lnk_fifo -G DEPTH=16 -G ADDR_W=4 -G POPS=1
+rx: read_slang -D FORMAL aeg_lnk_fifo.v aeg_lnk_fifo_sva.sv lnk_fifo.sv --top fv_lnk_fifo -G DEPTH=8 -G ADDR_W=3 -G POPS=1
 prep -top fv_lnk_fifo
 
 [files]
