@@ -10,3 +10,4 @@ rtl/lnk/aeg_lnk_fifo_sva.sv
 rtl/lnk/aeg_lnk_local_queue_sva.sv
 rtl/lnk/aeg_lnk_merge_sva.sv
 rtl/lnk/aeg_lnk_tx_sva.sv
+rtl/hom/aeg_hom_blt_sva.sv
