@@ -12,3 +12,4 @@ rtl/lnk/aeg_lnk_merge_sva.sv
 rtl/lnk/aeg_lnk_tx_sva.sv
 rtl/hom/aeg_hom_blt_sva.sv
 rtl/rqt/aeg_rqt_pool_sva.sv
+rtl/rfa/aeg_rfa_arb_sva.sv

@@ -188,6 +188,35 @@ module aeg_rfa_sva (
   a_sset_self :
   assert property (@(posedge clk) disable iff (!rst_n) valid_p3 |-> !rse_sset[socket_id]);
 
+
+  // every op sees the row left by the op of its set before it, whether that
+  // row comes from a forward or from the macro. one set is tracked from one p3
+  // op to the next, and another is taken once it has been idle for 64 cycles
+  logic fwd_busy_q;
+  logic [9:0] fwd_key_q;
+  logic [767:0] fwd_row_q;
+  logic [5:0] fwd_idle_q;
+  wire [9:0] key_p3 = {aeg_rfa.set_p3, bank_p3};
+  wire fwd_same = fwd_busy_q && valid_p3 && key_p3 == fwd_key_q;
+  wire fwd_take = valid_p3 && (!fwd_busy_q || fwd_same || fwd_idle_q == '1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_busy_q <= 1'b0;
+      fwd_idle_q <= '0;
+    end else if (fwd_take) begin
+      fwd_busy_q <= 1'b1;
+      fwd_idle_q <= '0;
+      fwd_key_q  <= key_p3;
+      fwd_row_q  <= rse_row;
+    end else if (fwd_idle_q != '1) begin
+      fwd_idle_q <= fwd_idle_q + 1'b1;
+    end
+  end
+
+  a_fwd_row :
+  assert property (@(posedge clk) disable iff (!rst_n) !fwd_same || aeg_rfa.rfa_p3_row == fwd_row_q);
+
 endmodule
 
 bind aeg_rfa aeg_rfa_sva u_sva (
