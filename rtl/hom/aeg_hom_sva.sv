@@ -294,6 +294,17 @@ module aeg_hom_sva (
   a_comp_done_once :
   assert property (@(posedge clk) disable iff (!rst_n) comp_done_q |-> !blt_done_q[comp_blt_q]);
 
+
+  // a read tracker is freed only when no snoop response and no memory read
+  // can still arrive for it, so its id is not reused under a message
+  generate
+    for (genvar t = 0; t < RD_N; t++) begin : g_rd_quiet
+      a_rd_free_quiet :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !aeg_hom.rd_done[t] || (rd_pend_q[t] == '0 && !rd_mout_q[t]));
+    end
+  endgenerate
+
 endmodule
 
 bind aeg_hom aeg_hom_sva u_sva (.*);

@@ -226,6 +226,12 @@ module aeg_rqt_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       (rqt_learn_mask_p2 & ~rqt_pin_mask_p2) == 8'd0);
 
+
+  // a tracker is never freed while its request may still leave or its
+  // completion may still arrive, so its id is not reused under a message
+  a_retire_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) (aeg_rqt.retire_vec & aeg_rqt.in_unsent) == '0);
+
 endmodule
 
 bind aeg_rqt aeg_rqt_sva u_sva (
