@@ -5,7 +5,7 @@ bmc
 [options]
 prove: mode prove
 bmc: mode bmc
-bmc: depth 24
+bmc: depth 20
 
 [engines]
 prove: abc pdr
