@@ -15,7 +15,7 @@ SIM_SCRIPT := $(SIM_TEAM)
 endif
 TESTS ?= dv/tests/tests.txt
 
-.PHONY: all ci lint test elab mutants mutant_proofs planted model latency throughput snoop_ratio mode_stop clean synth
+.PHONY: all ci lint test elab mutants mutant_proofs planted model latency throughput snoop_ratio mode_stop clean synth formal formal_faults
 
 all: ci
 
@@ -76,6 +76,14 @@ snoop_ratio:
 # longest llc_req stop at each mode change, packet workload
 mode_stop:
 	dv/run_tests.sh $(SIM_SCRIPT) $(TESTS) perf/mode_stop
+
+# formal proofs of the link queues, credits, blocked-line order, tracker pool and arbiter
+formal:
+	dv/formal/run.sh $(FILTER)
+
+# each proof run on a copy of its module with a one-line fault, which it must catch
+formal_faults:
+	dv/formal/faults.sh $(FILTER)
 
 # protocol models, outside ci
 model:
