@@ -1242,6 +1242,281 @@ The ``COVER`` line reports the following counts.
    * - ``rsp_reordered``
      - An LLC response returned ahead of an older snoop of another line
 
+Formal proofs
+-------------
+
+``make formal`` proves, with SymbiYosys, the properties that random traffic
+reaches least easily: loss, duplication and reordering in the link queues,
+credit bounds, the order in which a blocked line is served, tracker
+allocation and the filter arbiter's grant bound. Each proof reads one or a few
+modules of the design, unchanged, beside a harness in ``dv/formal`` that
+drives their inputs freely within the rules of their neighbours. The
+properties themselves are the concurrent assertions of the sub-unit checkers
+listed below, which are bound to the same modules in every simulation, so
+a proof and a test check the same expressions. Each assertion is one
+clocked boolean expression, because the proof front end takes no implication
+or sequence.
+
+The loss and order properties follow one tracked item, the classic
+magic-index argument. The harness chooses, through a free ``pick`` input, which
+message, request or line the checker follows, and the checker counts how many
+items are ahead of it. It must reach the head at exactly that position with
+its own contents and leave once, while a count of every push and pop must
+equal the design's own. Because the choice is free, the proof holds for every
+item. In simulation ``pick`` is tied high, so each checker follows the next
+item as soon as the previous one has left.
+
+.. list-table:: Proofs
+   :header-rows: 1
+
+   * - Proof
+     - Modules read
+     - Property
+     - Engine
+     - Depth
+     - Time (s)
+   * - ``lnk_fifo_tx``
+     - ``aeg_lnk_fifo`` at 4 entries, up to 3 pops
+     - No message of a transmit staging queue lost, duplicated or reordered, count within depth
+     - ``abc pdr``
+     - unbounded
+     - 5
+   * - ``lnk_fifo_rx``
+     - ``aeg_lnk_fifo`` at 8 entries, 1 pop
+     - The same for the credited receive queues
+     - ``abc pdr``
+     - unbounded
+     - 38
+   * - ``lnk_local``
+     - ``aeg_lnk_local_queue``
+     - Local requests reach the home once each, in order, whether they pass or wait
+     - ``abc pdr``
+     - unbounded
+     - 74
+   * - ``lnk_merge_hom``
+     - ``aeg_lnk_merge`` at 5 sources, ``aeg_rr_pick``
+     - Grant within 5 open cycles, one grant only to a waiting source, message leaves once unchanged
+     - ``abc pdr``
+     - unbounded
+     - 22
+   * - ``lnk_merge_rqt``
+     - ``aeg_lnk_merge`` at 4 sources, ``aeg_rr_pick``
+     - As above, within 4 open cycles
+     - ``abc pdr``
+     - unbounded
+     - 17
+   * - ``lnk_credit``
+     - ``aeg_lnk_tx``, ``aeg_lnk_fifo``, ``aeg_rr_pick``
+     - Read, writeback and snoop credit never above the grant and never below the credits just taken
+     - ``abc pdr``
+     - unbounded
+     - 9
+   * - ``hom_blt``
+     - ``aeg_hom_blt``
+     - Each read or writeback arrival waits for exactly the newest earlier holder of its line
+     - ``smtbmc`` yices, k-induction
+     - unbounded (k = 8)
+     - 268
+   * - ``rqt_pool``
+     - ``aeg_rqt_pool`` at 4 trackers
+     - Picks only free trackers, one per source, distinct, counts equal to the valid trackers
+     - ``smtbmc`` yices
+     - bounded, 8 cycles
+     - 57
+   * - ``rfa_arb``
+     - ``aeg_rfa_arb``
+     - Sources 1 to 4 granted within 16 cycles without a full bank, no op behind one of its own set
+     - ``smtbmc`` yices
+     - bounded, 20 cycles
+     - 46
+
+Unbounded proofs are by ``abc pdr`` or by k-induction (``smtbmc`` in prove
+mode). A bounded proof covers every input sequence of its depth from reset,
+and a property that needs more cycles than that to fail is not covered by it.
+Times are the wall time of each proof in one run of ``make formal``, two proofs at a time (``FORMAL_JOBS=2``), on a shared 8-core machine whose load average stood near 80. That run passed all 9 proofs in 347 s of wall time and 200 s of processor time.
+
+Sizes
+~~~~~
+
+The link queues are proven at the sizes of the design where the harness can
+keep them: 4 entries for the transmit staging queues and 8 for the credited
+receive queues (the writeback queue's own size). The read and snoop receive
+queues use the same module with 16 entries. The proof at 16 passed once on
+its own but took 3 minutes, so the target proves 8. Messages
+and data are cut to two bits in the harnesses of the local queue and the
+merge, and to the bank and one set bit in the arbiter's, because these
+modules move or compare every bit alike. The blocked-line table is read with
+two line bits and four lines, under its own sizes of 64 read entries and 16
+writeback trackers, since it only compares lines for equality. The tracker
+pool is a parameterized module and is proven with 4 trackers, 1 kept for
+writebacks and 1 for back-invalidation.
+
+Environment
+~~~~~~~~~~~
+
+Each harness assumes only what the neighbouring units guarantee, and each of
+those rules is itself an assertion in simulation.
+
+* Link FIFOs: a pop never exceeds the count, a push only finds room after the
+  pops of its cycle, and at most three messages (one in a receive queue) are
+  popped per cycle.
+* Credit counters: requests and snoops are pushed only while their staging
+  queue has room, an initialization flit grants the full credits of the
+  interface specification, and message contents are held at zero, because they
+  never reach the credit logic.
+* Blocked-line table: a read takes a free entry, a writeback a tracker that is
+  not live, and writeback trackers are live from the cycle after they are taken
+  until the cycle after their release. Completions and acknowledges are free,
+  so releases may come in any order.
+* Tracker pool: trackers are valid from the cycle after allocation to the
+  cycle after retirement, and each retirement path retires at most one tracker
+  of its class per cycle.
+* Arbiter: the enable stays high once the filter walk has ended, the op granted
+  in one cycle is the P1 op of the next, and source valids, ops and
+  ``bank_full`` are free. Cycles in which a bank is full are not counted
+  towards the bound, because no op to that bank can be granted in them.
+
+Sub-unit checkers
+~~~~~~~~~~~~~~~~~
+
+.. list-table:: Checkers that hold the proven assertions
+   :header-rows: 1
+
+   * - File
+     - Bound to
+     - Assertions
+   * - ``rtl/lnk/aeg_lnk_fifo_sva.sv``
+     - ``aeg_lnk_fifo``
+     - ``a_fifo_count``, ``a_fifo_depth``, ``a_fifo_track_held``,
+       ``a_fifo_track_head``, with ``a_fifo_pop_filled`` and
+       ``a_fifo_push_room`` for the users
+   * - ``rtl/lnk/aeg_lnk_local_queue_sva.sv``
+     - ``aeg_lnk_local_queue``
+     - ``a_local_no_extra``, ``a_local_pass``, ``a_local_track_held``,
+       ``a_local_track_head``
+   * - ``rtl/lnk/aeg_lnk_merge_sva.sv``
+     - ``aeg_lnk_merge``
+     - ``a_merge_wait``, ``a_merge_grant``, ``a_merge_out``,
+       ``a_merge_track``
+   * - ``rtl/lnk/aeg_lnk_tx_sva.sv``
+     - ``aeg_lnk_tx``
+     - ``a_credit_max``, ``a_credit_positive``
+   * - ``rtl/hom/aeg_hom_blt_sva.sv``
+     - ``aeg_hom_blt``
+     - ``a_blt_rd_pred``, ``a_blt_wb_pred``, ``a_blt_wb_same``, and in
+       simulation only ``a_blt_newest_last``
+   * - ``rtl/rqt/aeg_rqt_pool_sva.sv``
+     - ``aeg_rqt_pool``
+     - ``a_pool_one``, ``a_pool_distinct``, ``a_pool_free``, ``a_pool_count``
+   * - ``rtl/rfa/aeg_rfa_arb_sva.sv``
+     - ``aeg_rfa_arb``
+     - ``a_arb_bound``, ``a_arb_spacing``
+   * - ``rtl/rfa/aeg_rfa_sva.sv`` (last block)
+     - ``aeg_rfa``
+     - ``a_fwd_row``, simulation only
+
+``a_blt_newest_last`` requires that the newest holder of a line lets go only
+after every older one. The table alone cannot order the releases, which come
+from the trackers of the whole home, so this assertion is checked in
+simulation, where it ties the table's order to the service order.
+``a_fwd_row`` follows one filter set from one P3 op to the next and requires
+the row in P3 to equal the row that the op before left, whether it comes from
+the P4 register, the P2 merge, a write buffer or the macro. It takes another
+set once the tracked one has been idle for 64 cycles. It is not proven,
+because the filter pipeline cannot be made small by a parameter and its
+initialization walk alone takes 256 cycles. ``a_retire_quiet`` in the
+requester's checker and ``a_rd_free_quiet`` in the home's are likewise checked
+in simulation only. They require that no requester tracker is retired while
+its request may still leave or its completion may still arrive, and that no
+home read tracker is freed while a snoop response or a memory read for it is
+outstanding.
+
+The properties cover the requirements as follows.
+
+* Home serialization: every read or writeback that arrives at a line waits for
+  exactly the newest earlier holder of that line still in the table, and for
+  none when there is none, so the holders of a line form one chain in arrival
+  order and only its head owns the line.
+* Link layer: the transmit staging queues, the credited receive queues, the
+  local request queue and the merges into the home and requester channels
+  neither lose, duplicate nor reorder a message. A credit counter stays
+  between the credits just taken and the credits granted. Responses and data
+  are sinkable because ``hom_in_ready`` and ``rqt_in_ready`` are high once the
+  units are initialized and each merge then grants a waiting source within as
+  many cycles as it has sources.
+* Trackers: a requester tracker is allocated only while free, to one source,
+  and the pool's counts agree with the valid trackers after every allocation
+  and retirement, so each is allocated once and freed once. That no id is
+  reused while a message for it can still arrive is checked in simulation
+  only, by ``a_retire_quiet`` and ``a_rd_free_quiet``.
+* Filter pipeline: an op never follows one of its own set in the next cycle,
+  and every source but the first is granted within 16 cycles in which no bank
+  is full.
+
+Open proofs
+~~~~~~~~~~~
+
+The tracker pool and the arbiter did not close without a bound. ``abc pdr``
+ran for more than 5 minutes on the pool at 4 trackers and reached frame 28
+after 20 minutes on the arbiter, and neither has induction helpers yet. The
+requester and home trackers' own reuse rule and the filter row forward have no
+proof, as said above. The modules read by each proof are listed in the proof
+table, and a proof must be run again after any of them changes.
+
+Run and failure
+~~~~~~~~~~~~~~~
+
+``dv/formal/run.sh`` runs the proofs listed in ``dv/formal/proofs.txt`` in
+parallel, as many as ``nproc`` gives (``FORMAL_JOBS`` sets another number),
+each under its own time limit, and writes the logs to ``$(BUILD)/formal``. A
+proof passes only when SymbiYosys reports PASS. A failed, undecided or
+timed-out proof, an error and a missing tool (``sby``, ``yosys``,
+``yosys-abc``, ``yices-smt2``) fail the target. A single proof runs with
+``make formal FILTER=name``. ``TMPDIR`` is set to ``/tmp`` and ``TERM`` to a
+real terminal type, because ``abc`` can stall with a long temporary path or
+an unset terminal.
+
+To show that each proof can fail, ``make formal_faults`` (``dv/formal/faults.sh``
+with the faults of ``dv/formal/faults.txt``) puts a one-line fault into a copy
+of the design under ``$(BUILD)/formal/faults`` and runs the proof on the copy,
+which must fail. It was run once, with these results.
+
+.. list-table:: Faults
+   :header-rows: 1
+
+   * - Proof
+     - Fault
+     - Result
+   * - ``lnk_fifo_tx``
+     - In ``aeg_lnk_fifo``, a single pop leaves the read pointer in place
+     - ``a_fifo_track_head`` fails at step 5
+   * - ``lnk_local``
+     - In ``aeg_lnk_local_queue``, a request that passes straight to the home is also queued
+     - ``a_local_track_head`` fails at step 5
+   * - ``lnk_merge_hom``
+     - In ``aeg_rr_pick``, the priority mask is never moved
+     - ``a_merge_wait`` fails at step 6
+   * - ``lnk_credit``
+     - In ``aeg_lnk_tx``, a credit return above the grant is added
+     - ``a_credit_max`` fails at step 4
+   * - ``hom_blt``
+     - In ``aeg_hom_blt``, the search hits every valid holder of the line, not only the tail
+     - ``a_blt_rd_pred`` fails at step 3
+   * - ``rqt_pool``
+     - In ``aeg_rqt_pool``, the read pick may take the writeback pick
+     - ``a_pool_distinct`` fails at step 3
+   * - ``rfa_arb``
+     - In ``aeg_rfa_arb``, a source turns urgent after 12 cycles instead of 6
+     - ``a_arb_bound`` fails at step 17
+
+The assertions were also seen to fire in the simulator on faulted copies.
+With the read pointer fault of ``aeg_lnk_fifo``, ``top/random_2s`` failed on
+``a_fifo_track_head`` in the transmit and receive queues before any other
+check. With the search fault of ``aeg_hom_blt``, ``hom/random`` failed on
+``a_blt_rd_pred`` beside the home checker's own owner checks. With the P2
+merge of ``aeg_rfa`` switched off, ``rfa/random`` failed first on
+``a_fwd_row``.
+
 Not covered
 -----------
 
