@@ -593,7 +593,9 @@ socket s was snooped and its response had the region-present bit set.
 
 The requester writes the line, delivers the fill on ``llc_rsp``, sends CompAck
 to the home after the fill has been accepted, issues a probe merge into its
-filter when the completion can change the entry, and retires. The home keeps
+filter when the completion can change the entry, and retires. The fill is
+offered four cycles after the CompData is taken at the earliest, and CompAck
+four cycles after the fill is accepted. The home keeps
 the line blocked until CompAck has arrived and any memory write of that line
 has been acknowledged.
 
@@ -1335,7 +1337,8 @@ snoop tracker). In the cycle of the transfer ``aeg_rqt`` searches its
 writeback trackers that hold data and have not given it, together with the
 dirty back-invalidation outcome that it takes in that cycle and a WbDirty of
 the line accepted on ``llc_wb`` in that cycle. It marks the one found as given,
-and later answers once on ``rqt_wbq`` with the snoop tracker, hit and the line.
+and later answers once on ``rqt_wbq`` with the snoop tracker, hit and the line,
+three cycles after the transfer at the earliest.
 
 ``aeg_snp`` registers every LLC snoop response in the cycle it is accepted and
 uses it from the next cycle on. A snoop response leaves the register, and its

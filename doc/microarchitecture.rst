@@ -61,20 +61,34 @@ The requester keeps two line buffers of 128 by 512 bits instead of one,
 because CompData and a dirty back-invalidation response can both arrive in
 every cycle and neither can be held back. The fill buffer is written by
 CompData and read by fills. The write takes place in the cycle after the
-CompData, from a register, and the fill of that tracker can read the row two
+CompData, from a register, and the fill of that tracker can read the row three
 cycles after the CompData at the earliest. The writeback buffer is written by
 back-invalidation responses and by ``llc_wb``, and its read port is shared by
-WbData and writeback-search answers with alternating priority. A WbData that
-needs the buffer bids only while the port is offered to responses. The port is
-withheld from responses while the search answers have priority and their queue
-is not empty, whether or not its head entry reads the buffer. When an
-``llc_wb`` write meets a back-invalidation write, the ``llc_wb`` data waits in
-a holding register and ``llc_wb_ready`` drops for one cycle. Responses leave
-through an output register backed by a skid register, so a pick waits only
-for an empty skid register and the link's ready stays off the picks. The data
-of both registers is steered by their valid bits and the link's ready alone.
-An entry loaded from a pick starts with zero data, which a buffer read
-replaces in the next cycle.
+WbData and writeback-search answers. When an ``llc_wb`` write meets a
+back-invalidation write, the ``llc_wb`` data waits in a holding register and
+``llc_wb_ready`` drops for one cycle.
+
+Fills and responses (CompAck and WbData) each pass through a pick register
+before their output register. The pick over the trackers is registered
+together with its message fields and its buffer row, and the buffer is read
+with that registered row when the pick register moves on, so no read address
+comes out of a 96-tracker pick in the same cycle. The line shows on the read
+port in the first cycle of the output register. The pick register adds one
+cycle from a tracker's bid to its fill on ``llc_rsp`` and to its CompAck or
+WbData on ``rqt_rsp``, and the local miss path does not pass through it.
+
+A WbData that needs the buffer is admitted at its pick only while the port is
+offered to responses, and it reads when its pick register moves on, before
+any search answer in that cycle. The port is withheld from new readers while
+the search answers have priority and their queue is not empty, whether or not
+its head entry reads the buffer. An answer that loses the port to a WbData
+takes the priority, and gives it back when it has read, so it waits at most
+for the one WbData admitted before the priority changed. Responses leave the
+output register through a skid register, so the pick register moves only into
+an empty skid register and the link's ready stays off the picks. The data of
+both registers is steered by their valid bits and the link's ready alone. An
+entry loaded from the pick register starts with zero data, which the buffer
+read replaces in the next cycle.
 
 A read retires at its merge result, or at the CompAck handshake when no merge
 is needed, and pulses ``rqt_wake_*`` in the next cycle. A parked read
@@ -92,6 +106,14 @@ each tracker's term, so it comes from registered state and adds one gate
 level to the pin search. A mark and a CompData in the same cycle drop the completion and
 replay the request. The writeback search also finds a tracker after WbGo if
 its data has not been given, and the WbData is then sent cancelled.
+
+The writeback search compares the line of ``snp_wbq`` with every tracker in
+the cycle of the transfer and registers the trackers found, with a WbDirty of
+the line accepted in the same cycle. The pick among them, the give and the
+push of the answer follow in the next cycle, so the snoop responder's address
+reaches only the line compares. The tracker given in that cycle is left out
+of the search that runs beside it, and ``rqt_wbq_ready`` counts the push as
+taken.
 
 A CompData or WbGo whose tracker is not in the state that waits for it, that
 names no tracker, or whose line differs from the tracker's, changes nothing and

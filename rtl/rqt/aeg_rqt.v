@@ -485,18 +485,18 @@ module aeg_rqt (
   wire fin_dirty_q;
   wire [AEG_DATA_W-1:0] fin_data_q;
   wire [N-1:0] fin_dirty;
-  wire wbq_fire;
+  wire wbq_push;
+  wire [AEG_SNP_W-1:0] wbq_push_id;
   wire wbq_hit;
-  wire wbq_old_hit;
-  wire [ID_W-1:0] wbq_old_id;
+  wire [ID_W-1:0] wbq_row;
   wire [N-1:0] give_oh;
-  wire give_new;
 
   aeg_rqt_wbs #(
       .N(N),
       .ID_W(ID_W),
       .LINE_W(LINE_W),
-      .DATA_W(AEG_DATA_W)
+      .DATA_W(AEG_DATA_W),
+      .SNP_W(AEG_SNP_W)
   ) u_wbs (
       .clk(clk),
       .rst_n(rst_n),
@@ -518,15 +518,16 @@ module aeg_rqt (
       .trk_vld(trk_vld),
       .trk_dirty(trk_dirty),
       .trk_given(trk_given),
+      .snp_wbq_id(snp_wbq_id),
       .wb_acc(wb_acc),
+      .wb_id(wb_id),
       .llc_wb_dirty(llc_wb_opc == AEG_LLC_WB_DIRTY),
       .llc_wb_addr(llc_wb_addr),
-      .wbq_fire(wbq_fire),
+      .wbq_push(wbq_push),
+      .wbq_push_id(wbq_push_id),
       .wbq_hit(wbq_hit),
-      .wbq_old_hit(wbq_old_hit),
-      .wbq_old_id(wbq_old_id),
-      .give_oh(give_oh),
-      .give_new(give_new)
+      .wbq_row(wbq_row),
+      .give_oh(give_oh)
   );
 
   // line buffers
@@ -538,12 +539,10 @@ module aeg_rqt (
   wire [AEG_DATA_W-1:0] wb_rdata;
   wire wb_written;
   wire [ID_W-1:0] wb_written_row;
-  wire rsp_free;
   wire rsp_port_ok;
   wire rsp_read;
   wire [ID_W-1:0] rsp_row;
   wire [N-1:0] wbd_data = in_wbd & ~trk_given & trk_dok;
-  wire rsp_wants = rsp_free && |wbd_data;
 
   aeg_rqt_lbuf #(
       .N(N),
@@ -570,15 +569,14 @@ module aeg_rqt (
       .wb_written(wb_written),
       .wb_written_row(wb_written_row),
       .data_ok(trk_dok),
-      .rsp_wants(rsp_wants),
       .rsp_read(rsp_read),
       .rsp_row(rsp_row),
       .rsp_port_ok(rsp_port_ok),
       .wb_rdata(wb_rdata),
-      .wbq_push(wbq_fire),
-      .wbq_push_id(snp_wbq_id),
+      .wbq_push(wbq_push),
+      .wbq_push_id(wbq_push_id),
       .wbq_push_hit(wbq_hit),
-      .wbq_push_row(wbq_old_hit ? wbq_old_id : wb_id),
+      .wbq_push_row(wbq_row),
       .wbq_ready(rqt_wbq_ready),
       .wbq_out_valid(rqt_wbq_valid),
       .wbq_out_id(rqt_wbq_id),
@@ -700,7 +698,6 @@ module aeg_rqt (
       .send_fire_id(send_fire_id),
       .rsp_cand(rsp_cand),
       .rsp_is_wbd(in_wbd),
-      .rsp_free(rsp_free),
       .rsp_port_ok(rsp_port_ok),
       .rsp_read(rsp_read),
       .rsp_row(rsp_row),
@@ -836,7 +833,6 @@ module aeg_rqt (
           .snp_soc(snp_soc_oh),
           .fin_dirty(fin_dirty[i]),
           .give(give_oh[i]),
-          .give_new(give_new),
           .dok_set(dok_set[i]),
           .vld_q(trk_vld[i]),
           .in_line(in_line[i]),

@@ -29,7 +29,6 @@ module aeg_rqt_lbuf #(
 
     // writeback buffer reads
     input wire [N-1:0] data_ok,
-    input wire rsp_wants,
     input wire rsp_read,
     input wire [ROW_W-1:0] rsp_row,
     output wire rsp_port_ok,
@@ -135,12 +134,14 @@ module aeg_rqt_lbuf #(
   wire head_hit = q_hit_q[q_rd_q];
   wire [ROW_W-1:0] head_row = q_row_q[q_rd_q];
 
-  // writeback read port, alternating when both want it
+  // writeback read port. a response is admitted at its pick and reads one cycle
+  // later or after, always before an answer. an answer that loses the port takes the
+  // priority, which keeps new readers from being picked until it has read.
   reg prio_wbq_q;
   // padded to the row count, so no row passes the end
   wire [ROWS-1:0] ok_rows = {{(ROWS - N) {1'b0}}, data_ok};
   wire wbq_wants = head_valid && head_hit && ok_rows[head_row];
-  wire wbq_grant = wbq_wants && (!rsp_wants || prio_wbq_q);
+  wire wbq_grant = wbq_wants && !rsp_read;
   // offered to responses from the priority and the count only, so the queue's head entry
   // stays off the tracker picks. a miss at the head holds responses back for the one
   // cycle in which it pops.
@@ -178,8 +179,10 @@ module aeg_rqt_lbuf #(
         q_rd_q <= q_rd_q + 1'b1;
       end
       q_cnt_q <= q_cnt_q + {2'b00, wbq_push} - {2'b00, head_pop};
-      if (wbq_wants && rsp_wants) begin
-        prio_wbq_q <= !prio_wbq_q;
+      if (wbq_grant) begin
+        prio_wbq_q <= 1'b0;
+      end else if (wbq_wants) begin
+        prio_wbq_q <= 1'b1;
       end
     end
   end
@@ -192,7 +195,9 @@ module aeg_rqt_lbuf #(
     end
   end
 
-  assign wbq_ready = (q_cnt_q != QDEPTH[QCNT_W-1:0]);
+  // a search is pushed in the cycle after its transfer, so that push counts as taken
+  wire [QCNT_W-1:0] q_used = q_cnt_q + {{(QCNT_W - 1) {1'b0}}, wbq_push};
+  assign wbq_ready = (q_used < QDEPTH[QCNT_W-1:0]);
 
   // answer, data straight from the buffer
   reg out_valid_q;

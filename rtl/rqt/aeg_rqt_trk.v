@@ -71,7 +71,6 @@ module aeg_rqt_trk #(
     // writeback data
     input wire fin_dirty,
     input wire give,
-    input wire give_new,
     input wire dok_set,
 
     output reg vld_q,
@@ -197,7 +196,7 @@ module aeg_rqt_trk #(
       looked_q <= 1'b0;
       fix_q <= 1'b0;
       replay_q <= 1'b0;
-      given_q <= alloc_wb && give_new;
+      given_q <= 1'b0;
       dirty_q <= alloc_wb && wb_dirty;
       dok_q <= dok_set;
       mark_q <= 1'b0;

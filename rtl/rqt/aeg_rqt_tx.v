@@ -42,7 +42,6 @@ module aeg_rqt_tx #(
     // completion acks and writeback data
     input wire [N-1:0] rsp_cand,
     input wire [N-1:0] rsp_is_wbd,
-    output wire rsp_free,
     input wire rsp_port_ok,
     output wire rsp_read,
     output wire [ID_W-1:0] rsp_row,
@@ -349,8 +348,15 @@ module aeg_rqt_tx #(
     end
   end
 
-  // completion acks and writeback data, an output register and a skid register.
-  // the link's ready is late, so a pick waits only for an empty skid register.
+  // completion acks and writeback data, a pick register, an output register and a
+  // skid register. the pick is registered with its message and buffer row, and it reads
+  // the buffer when it moves on, so the read address comes from a register. the link's
+  // ready is late, so the pick register moves only into an empty skid register.
+  reg pick_valid_q;
+  reg [MSG_W-1:0] pick_msg_q;
+  reg [1:0] pick_dst_q;
+  reg [ID_W-1:0] pick_id_q;
+  reg pick_read_q;
   reg rsp_valid_q;
   reg [MSG_W-1:0] rsp_msg_q;
   reg [1:0] rsp_dst_q;
@@ -364,13 +370,13 @@ module aeg_rqt_tx #(
   reg skid_from_buf_q;
   reg [DATA_W-1:0] skid_data_q;
 
-  assign rsp_free = !skid_valid_q;
   wire out_free = !rsp_valid_q || rsp_ready;
+  wire rsp_take = pick_valid_q && !skid_valid_q;
 
   wire rsp_any;
   wire [ID_W-1:0] rsp_pick;
   wire [N-1:0] rsp_pick_oh;
-  wire rsp_take;
+  wire rsp_pick_load = rsp_any && (!pick_valid_q || rsp_take);
 
   // writeback data waits for the read port, other responses never do
   wire [N-1:0] rsp_reader = rsp_is_wbd & ~trk_given;
@@ -383,7 +389,7 @@ module aeg_rqt_tx #(
       .clk(clk),
       .rst_n(rst_n),
       .req(rsp_req),
-      .advance(rsp_take),
+      .advance(rsp_pick_load),
       .any(rsp_any),
       .idx(rsp_pick),
       .onehot(rsp_pick_oh)
@@ -405,10 +411,26 @@ module aeg_rqt_tx #(
       rsp_pick_wbd && rsp_pick_given
   );
 
-  wire rsp_pick_read = rsp_pick_wbd && !rsp_pick_given;
-  assign rsp_take = rsp_free && rsp_any;
-  assign rsp_read = rsp_take && rsp_pick_read;
-  assign rsp_row  = rsp_pick;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_valid_q <= 1'b0;
+      pick_msg_q <= {MSG_W{1'b0}};
+      pick_dst_q <= 2'd0;
+      pick_id_q <= {ID_W{1'b0}};
+      pick_read_q <= 1'b0;
+    end else if (!pick_valid_q || rsp_take) begin
+      pick_valid_q <= rsp_any;
+      if (rsp_any) begin
+        pick_msg_q  <= rsp_pick_msg;
+        pick_dst_q  <= rsp_pick_home;
+        pick_id_q   <= rsp_pick;
+        pick_read_q <= rsp_pick_wbd && !rsp_pick_given;
+      end
+    end
+  end
+
+  assign rsp_read = rsp_take && pick_read_q;
+  assign rsp_row  = pick_id_q;
 
   // where the output register is loaded from
   wire from_skid = skid_valid_q && out_free;
@@ -441,9 +463,9 @@ module aeg_rqt_tx #(
         rsp_valid_q <= from_pick;
         rsp_from_buf_q <= rsp_read;
         if (from_pick) begin
-          rsp_msg_q <= rsp_pick_msg;
-          rsp_dst_q <= rsp_pick_home;
-          rsp_id_q  <= rsp_pick;
+          rsp_msg_q <= pick_msg_q;
+          rsp_dst_q <= pick_dst_q;
+          rsp_id_q  <= pick_id_q;
         end
       end else begin
         rsp_from_buf_q <= 1'b0;
@@ -453,9 +475,9 @@ module aeg_rqt_tx #(
         skid_valid_q <= 1'b0;
       end else if (to_skid) begin
         skid_valid_q <= 1'b1;
-        skid_msg_q <= rsp_pick_msg;
-        skid_dst_q <= rsp_pick_home;
-        skid_id_q <= rsp_pick;
+        skid_msg_q <= pick_msg_q;
+        skid_dst_q <= pick_dst_q;
+        skid_id_q <= pick_id_q;
       end
       skid_from_buf_q <= to_skid && rsp_read;
     end
@@ -488,11 +510,17 @@ module aeg_rqt_tx #(
   assign rsp_msg = rsp_msg_q;
   assign rsp_dst = rsp_dst_q;
   assign rsp_data = rsp_from_buf_q ? wb_rdata : rsp_data_q;
-  assign rsp_load = rsp_take ? rsp_pick_oh : {N{1'b0}};
+  assign rsp_load = rsp_pick_load ? rsp_pick_oh : {N{1'b0}};
   assign rsp_fire = rsp_valid_q && rsp_ready;
   assign rsp_fire_id = rsp_id_q;
 
-  // fills
+  // fills, a pick register ahead of the output register. the fill buffer is read
+  // with the registered row when the pick moves on, and its line shows in the first
+  // cycle of the output.
+  reg fpick_valid_q;
+  reg [LINE_W-1:0] fpick_addr_q;
+  reg [1:0] fpick_state_q;
+  reg [ID_W-1:0] fpick_id_q;
   reg fill_valid_q;
   reg [LINE_W-1:0] fill_addr_q;
   reg [1:0] fill_state_q;
@@ -501,10 +529,11 @@ module aeg_rqt_tx #(
   reg [DATA_W-1:0] fill_data_q;
 
   wire fill_free = !fill_valid_q || fill_ready;
+  wire fill_take = fpick_valid_q && fill_free;
   wire fill_any;
   wire [ID_W-1:0] fill_pick;
   wire [N-1:0] fill_pick_oh;
-  wire fill_take = fill_free && fill_any;
+  wire fill_pick_load = fill_any && (!fpick_valid_q || fill_take);
 
   aeg_rr_pick #(
       .N(N),
@@ -513,7 +542,7 @@ module aeg_rqt_tx #(
       .clk(clk),
       .rst_n(rst_n),
       .req(fill_ready_q),
-      .advance(fill_take),
+      .advance(fill_pick_load),
       .any(fill_any),
       .idx(fill_pick),
       .onehot(fill_pick_oh)
@@ -526,18 +555,34 @@ module aeg_rqt_tx #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      fpick_valid_q <= 1'b0;
+      fpick_addr_q <= {LINE_W{1'b0}};
+      fpick_state_q <= 2'd0;
+      fpick_id_q <= {ID_W{1'b0}};
+    end else if (!fpick_valid_q || fill_take) begin
+      fpick_valid_q <= fill_any;
+      if (fill_any) begin
+        fpick_addr_q  <= fill_sel[2+:LINE_W];
+        fpick_state_q <= fill_sel[1:0];
+        fpick_id_q    <= fill_pick;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       fill_valid_q <= 1'b0;
       fill_addr_q <= {LINE_W{1'b0}};
       fill_state_q <= 2'd0;
       fill_id_q <= {ID_W{1'b0}};
       fill_from_buf_q <= 1'b0;
     end else if (fill_free) begin
-      fill_valid_q <= fill_any;
-      fill_from_buf_q <= fill_any;
-      if (fill_any) begin
-        fill_addr_q  <= fill_sel[2+:LINE_W];
-        fill_state_q <= fill_sel[1:0];
-        fill_id_q    <= fill_pick;
+      fill_valid_q <= fpick_valid_q;
+      fill_from_buf_q <= fpick_valid_q;
+      if (fpick_valid_q) begin
+        fill_addr_q  <= fpick_addr_q;
+        fill_state_q <= fpick_state_q;
+        fill_id_q    <= fpick_id_q;
       end
     end else begin
       fill_from_buf_q <= 1'b0;
@@ -551,12 +596,12 @@ module aeg_rqt_tx #(
   end
 
   assign fill_read = fill_take;
-  assign fill_row = fill_pick;
+  assign fill_row = fpick_id_q;
   assign fill_valid = fill_valid_q;
   assign fill_addr = fill_addr_q;
   assign fill_state = fill_state_q;
   assign fill_data = fill_from_buf_q ? fill_rdata : fill_data_q;
-  assign fill_load = fill_take ? fill_pick_oh : {N{1'b0}};
+  assign fill_load = fill_pick_load ? fill_pick_oh : {N{1'b0}};
   assign fill_fire = fill_valid_q && fill_ready;
   assign fill_fire_id = fill_id_q;
 

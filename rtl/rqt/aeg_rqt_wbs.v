@@ -2,7 +2,8 @@ module aeg_rqt_wbs #(
     parameter N = 96,
     parameter ID_W = 7,
     parameter LINE_W = 42,
-    parameter DATA_W = 512
+    parameter DATA_W = 512,
+    parameter SNP_W = 6
 ) (
     input wire clk,
     input wire rst_n,
@@ -28,15 +29,16 @@ module aeg_rqt_wbs #(
     input wire [N-1:0] trk_vld,
     input wire [N-1:0] trk_dirty,
     input wire [N-1:0] trk_given,
+    input wire [SNP_W-1:0] snp_wbq_id,
     input wire wb_acc,
+    input wire [ID_W-1:0] wb_id,
     input wire llc_wb_dirty,
     input wire [LINE_W-1:0] llc_wb_addr,
-    output wire wbq_fire,
+    output wire wbq_push,
+    output wire [SNP_W-1:0] wbq_push_id,
     output wire wbq_hit,
-    output wire wbq_old_hit,
-    output wire [ID_W-1:0] wbq_old_id,
-    output wire [N-1:0] give_oh,
-    output wire give_new
+    output wire [ID_W-1:0] wbq_row,
+    output wire [N-1:0] give_oh
 );
 
   `include "aeg_onehot.vh"
@@ -73,15 +75,48 @@ module aeg_rqt_wbs #(
   assign fin_dirty = fin_dirty_q ? fin_oh : {N{1'b0}};
   assign fin_clean = fin_dirty_q ? {N{1'b0}} : fin_oh;
 
-  // writeback search, the line is taken by the first snoop that finds it
-  assign wbq_fire  = snp_wbq_valid && rqt_wbq_ready;
-  wire [N-1:0] wbq_cand = wbq_line & ((trk_vld & trk_dirty & ~trk_given) | fin_dirty);
-  wire [N-1:0] wbq_pick = lowest(wbq_cand);
-  assign wbq_old_hit = |wbq_cand;
-  assign wbq_old_id  = encode(wbq_pick);
+  // writeback search. the candidates are found in the cycle of the transfer and
+  // registered, and the pick, the give and the answer follow in the next cycle, so
+  // the snoop responder's address only reaches the line compares. the tracker given
+  // in that cycle is left out of the search that runs beside it.
+  wire wbq_fire = snp_wbq_valid && rqt_wbq_ready;
+  wire [N-1:0] wbq_cand = wbq_line & ~give_oh & ((trk_vld & trk_dirty & ~trk_given) | fin_dirty);
   wire wbq_new_hit = wb_acc && llc_wb_dirty && (llc_wb_addr == snp_wbq_addr);
-  assign wbq_hit  = wbq_old_hit || wbq_new_hit;
-  assign give_oh  = wbq_fire ? wbq_pick : {N{1'b0}};
-  assign give_new = wbq_fire && !wbq_old_hit && wbq_new_hit;
+
+  reg found_valid_q;
+  reg [N-1:0] found_q;
+  reg found_new_q;
+  reg [ID_W-1:0] found_new_id_q;
+  reg [SNP_W-1:0] found_snp_id_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      found_valid_q <= 1'b0;
+      found_q <= {N{1'b0}};
+      found_new_q <= 1'b0;
+    end else begin
+      found_valid_q <= wbq_fire;
+      found_q <= wbq_fire ? wbq_cand : {N{1'b0}};
+      found_new_q <= wbq_fire && wbq_new_hit;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wbq_fire) begin
+      found_new_id_q <= wb_id;
+      found_snp_id_q <= snp_wbq_id;
+    end
+  end
+
+  // an older tracker first, then the writeback accepted with the search
+  wire found_old = |found_q;
+  wire [N-1:0] found_pick = lowest(found_q);
+  wire [N-1:0] found_new_oh = found_new_q ? decode(found_new_id_q) : {N{1'b0}};
+
+  assign wbq_push = found_valid_q;
+  assign wbq_push_id = found_snp_id_q;
+  assign wbq_hit = found_old || found_new_q;
+  assign wbq_row = found_old ? encode(found_pick) : found_new_id_q;
+  assign give_oh = found_old ? found_pick : found_new_oh;
 
 endmodule
