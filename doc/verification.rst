@@ -1245,11 +1245,197 @@ The ``COVER`` line reports the following counts.
 Not covered
 -----------
 
-The testbench does not yet drive a header flit before a port is up or an
-initialization flit with the wrong socket number. The event counters of
+The testbench does not yet drive a header flit before a port is up. The event counters of
 lookups, hits, allocations and victims are checked exactly only in the
 directed sequence of ``counters_exact``, and against bounds and sums under
 random traffic in ``counters``. The cover point ``snoop_held_cycles`` has stayed at
 zero in every run so far, because the bridge accepts ``llc_wb`` before a
 snoop to the same line falls due, so the rule that holds a snoop behind a
 presented eviction is kept by the model but not exercised.
+
+Coverage
+--------
+
+``make coverage`` runs every row of the test list under Verilator with line,
+branch and user coverage. It fails unless every unit of the design, and the
+design as a whole, reach 90% of lines and 90% of branches, and unless every
+cover point of the bound cover modules is hit by at least one test. It also
+fails when a test fails, when a test that passed left no coverage data, and on
+any line of the coverage data that the report cannot parse.
+
+Running
+~~~~~~~
+
+``dv/coverage.sh`` sets ``COVERAGE=1`` for ``dv/sim_verilator.sh``, which then
+builds each bench into ``$(BUILD)/verilator_cov/<bench>`` with
+``--coverage-line --coverage-user`` and ``dv/coverage/coverage.vlt`` added to
+the options of the plain build, and gives every run its own data file in
+``$(BUILD)/coverage/dat``. The four benches are built at once. The top-level
+bench takes ``VERILATOR_JOBS`` compile jobs and each of the others a quarter
+of them, because the top level takes longest to compile. The tests then run
+``JOBS`` at a time, those named in ``dv/coverage/order.txt`` first because they
+run longest, with a limit of 1,800 s each. ``JOBS`` and ``VERILATOR_JOBS``
+default to the number of cores.
+
+A test whose verdict under Verilator is known to differ from the team
+simulator's is named in the exclusions file with its reason and runs as an
+expected failure. A failing test ends in ``$fatal`` and writes no data, so it
+adds nothing to the figures.
+
+.. list-table:: Files of a coverage run
+   :header-rows: 1
+
+   * - File in ``$(BUILD)/coverage``
+     - Contents
+   * - ``summary.txt``
+     - lines and branches per unit, hits and tests of every cover point, and
+       the excluded lines
+   * - ``missed.txt``
+     - the lines and branches that no test reached, per file
+   * - ``coverage.info``
+     - line data of every file in lcov format, from ``verilator_coverage``
+   * - ``merged.dat``
+     - the merged coverage database
+   * - ``tests.txt``, ``tests.log``
+     - the list as it was run and the verdicts
+
+Line and branch coverage
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Only the shipped design is counted: the files under ``rtl/`` other than the
+macro simulation models in ``rtl/lib/sim`` and the bound checkers
+(``*_sva.sv``). ``dv/coverage/coverage.vlt`` switches coverage off in the
+testbench, the models and the checkers, which also keeps the runs short. A unit
+is a folder of ``rtl/``. The functions of ``rtl/include`` are counted as a unit
+of their own.
+
+``dv/coverage/report.py`` merges the data files with ``verilator_coverage``.
+A line is taken from its lcov output and is hit when any point on it was hit in
+any instance. A branch is an ``if`` or ``else`` arm or an arm of a conditional
+operator at one place in the source, and is hit when it was taken in any
+instance. Continuous assignments without a conditional operator have no points.
+
+Exclusions
+~~~~~~~~~~
+
+Every exclusion is a row of ``dv/coverage/exclusions.txt`` with its reason. A
+``code`` row names a file and a text. Every line of the file that holds the
+text is left out, with every branch whose condition or first line is on it,
+and a row whose text is found nowhere fails the target, so an exclusion cannot
+outlive its code. A ``test`` row names a test whose verdict under Verilator
+differs.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are ``cover property`` statements in modules bound to the
+units (``dv/cov``), so they read the units' own signals and change no design
+file. They are listed in ``dv/cov/cov.f``, which every
+bench reads, and also run under the team simulator, which does not report them.
+Under Verilator a cover property counts the cycles in which it holds. A point is hit when its count summed over
+every instance and test is above zero. ``summary.txt`` lists the tests that
+hit each point. The table gives the tests of the final run that hit it.
+
+.. list-table:: Cover points of the bound modules
+   :header-rows: 1
+
+   * - Point
+     - Event
+     - Hit by
+   * - ``replay_unsnooped``
+     - A snoop of a region marks for replay a read of that region that was
+       serialized with an empty snoop set
+     - ``top/downgrade_race_2s``, ``top/downgrade_race_3s``, ``top/dr04_sweep``
+   * - ``replay_downgrade``
+     - A snoop that finds its region Private, and so turns it Shared, marks a
+       read for replay (the downgrade race)
+     - ``top/downgrade_race_2s``, ``top/downgrade_race_3s``, ``top/dr04_sweep``
+   * - ``replay_missing_sharer``
+     - A snoop marks for replay a read whose snoop set was not empty but left
+       out the snooping socket
+     - ``top/mask_pinned``, ``top/epoch_random``, ``top/mask_random``
+   * - ``downgrade_meets_unsnooped``
+     - A snoop turns a Private region Shared while a read of the region with
+       an empty snoop set has looked up and not retired (first corner case)
+     - ``top/downgrade_race_2s``, ``top/downgrade_race_3s``, ``top/dr04_sweep``
+   * - ``backinv_meets_snoop_and_read``
+     - While a back-invalidation slot holds a region, a remote snoop of the
+       region and a local read parked on the slot both reach the result bus
+       (second corner case)
+     - ``top/backinv_meets_snoop``
+   * - ``way_sweep_pinned``
+     - A way sweep op finds a pinned entry and must visit its set again (third
+       corner case)
+     - ``rfa/reserve_sweep``, ``rfa/sweep``, ``top/mask_pinned``
+   * - ``leave_with_answers_on_link``
+     - A SnpRsp or SnpData leaves on a link after ``LEAVE`` was written
+       (fourth corner case)
+     - ``top/leave_rsp_on_link``
+   * - ``epochs_on_line``
+     - A new tracker is written behind an older tracker of the same line that
+       sampled the other epoch (fifth corner case)
+     - ``top/way_mask_reduce``, ``top/epoch_random``, ``top/mask_random``
+   * - ``epochs_on_line_read``
+     - The same, with a read as the new tracker (requests of two epochs on one
+       line)
+     - ``top/way_mask_reduce``, ``top/epoch_random``, ``top/mask_random``
+   * - ``snoop_suppressed_private``
+     - A filtered read of a Private region is looked up with no other socket in
+       its snoop set
+     - ``rfa/init``, ``rfa/merge``, ``rfa/snoop_sets``
+   * - ``relearn_private``
+     - A probe merge turns an Unknown region Private
+     - ``rfa/init``, ``rfa/merge``, ``rfa/snoop_private``
+   * - ``shared_to_private``
+     - A probe merge turns a Shared region Private, because no remote socket
+       reported the region present
+     - ``rfa/init``, ``rfa/merge``, ``top/link_error_protocol``
+   * - ``read_zero_credit``, ``writeback_zero_credit``, ``snoop_zero_credit``
+     - A message of the class waits in a port's transmit queue while the
+       port's credit for the class is zero
+     - ``top/link_errors``, ``top/link_error_protocol``, ``top/reset_traffic``
+   * - ``slots_all_busy``
+     - Every back-invalidation slot is busy
+     - ``top/link_errors``, ``top/unexpected``, ``top/mask_random``
+   * - ``slot_freed_while_full``
+     - A slot frees in a cycle in which exactly one slot is free
+     - ``top/link_errors``, ``top/unexpected``, ``top/mask_random``
+   * - ``link_flit_error``, ``link_credit_error``, ``link_protocol_error``
+     - The link reports an error of the kind FLIT, CREDIT or PROTOCOL
+     - ``top/link_errors``, ``top/link_error_protocol``, ``top/unexpected``
+   * - ``home_unexpected_error``, ``requester_unexpected_error``
+     - The home or the requester reports an unexpected message
+     - ``top/unexpected``
+   * - ``forward_write_buffer``
+     - An op in P1 takes its row from the bank's write buffer
+     - ``rfa/init``, ``rfa/same_set``, ``top/backinv_meets_snoop``
+   * - ``forward_last_write``
+     - An op in P1 takes its row from the write stage, three cycles behind an
+       op of the same set
+     - ``rfa/init``, ``top/backinv_meets_snoop``, ``top/downgrade_race_2s``
+   * - ``reservation_read``, ``reservation_sweep``
+     - A set reservation is taken by a read or by a sweep
+     - ``rfa/pinned_retry``, ``rfa/reserve_sweep``, ``rfa/reserve``
+   * - ``reservation_released``
+     - A set reservation is released
+     - ``rfa/pinned_retry``, ``rfa/reserve``, ``rfa/reserve_sweep``
+
+The error kinds were first a covergroup bound to ``aeg_cfg``. Under Verilator
+a covergroup bin has a single entry in the database for every instance of the
+covergroup, and that covergroup counted no sample in tests that reported
+errors, so every cover point is now a cover property, which is named by
+instance. The set reservation passed on to the oldest waiter has no cover
+point yet. The table names up to three tests of the last full run that hit
+each point, directed tests first.
+
+``link_error_protocol`` (``dv/tb/tb_tests_cov.svh``) was written for
+``link_protocol_error``, which no other test reached. With two sockets, socket
+0 receives on its port to socket 1 an initialization flit that names socket 0,
+2 and 3 in turn. Each must set exactly ``ERR_STATUS.PROTOCOL`` with the port
+and code in ``ERR_INFO``, and none at socket 1. Random traffic follows, which
+must complete with no further error and the final memory check.
+
+Results
+~~~~~~~
+
+
