@@ -131,25 +131,20 @@ def main():
         entry = points.setdefault(key, [0, body_lines(fields)])
         entry[0] += count
 
-    # a point is left out when an excluded line is in its body, or is its own line when it
-    # has no body
+    # a branch arm is left out when an excluded line is in its body, or is its own line when
+    # it has no body, and a line when it is excluded or in the body of such an arm
     table = collections.defaultdict(lambda: [0, 0, 0, 0, 0, 0])
-    line_hit = {}
-    line_out = set()
     missed_branches = collections.defaultdict(list)
+    out_lines = collections.defaultdict(set)
+    for name, marks in excluded.items():
+        out_lines[name].update(marks)
     for (name, line, column, kind, arm), (count, body) in points.items():
-        marks = excluded.get(name, {})
-        out_here = any(number in marks for number in (body or {line}))
-        is_branch = kind == "branch" or arm != "block"
-        for number in body:
-            if out_here:
-                line_out.add((name, number))
-            else:
-                line_hit[(name, number)] = line_hit.get((name, number), False) or count > 0
-        entry = table[unit_of(name)]
-        if not is_branch:
+        if kind != "branch" and arm == "block":
             continue
-        if out_here:
+        entry = table[unit_of(name)]
+        marks = excluded.get(name, {})
+        if any(number in marks for number in (body or {line})):
+            out_lines[name].update(body)
             entry[5] += 1
             continue
         entry[3] += 1
@@ -157,6 +152,14 @@ def main():
             entry[4] += 1
         else:
             missed_branches[name].append(f"{line}:{arm}")
+    line_hit = {}
+    line_out = set()
+    for (name, line, column, kind, arm), (count, body) in points.items():
+        for number in body:
+            if number in out_lines[name]:
+                line_out.add((name, number))
+            else:
+                line_hit[(name, number)] = line_hit.get((name, number), False) or count > 0
     missed_lines = collections.defaultdict(list)
     for (name, number), hit in line_hit.items():
         entry = table[unit_of(name)]
