@@ -1278,9 +1278,10 @@ run longest, with a limit of 1,800 s each. ``JOBS`` and ``VERILATOR_JOBS``
 default to the number of cores.
 
 A test whose verdict under Verilator is known to differ from the team
-simulator's is named in the exclusions file with its reason and runs as an
-expected failure. A failing test ends in ``$fatal`` and writes no data, so it
-adds nothing to the figures.
+simulator's is named in the exclusions file with its reason and is left out of
+the run, because such a run stops on a checker without its verdict line. A
+failing test ends in ``$fatal`` or ``$stop`` and writes no data, so it adds
+nothing to the figures.
 
 .. list-table:: Files of a coverage run
    :header-rows: 1

@@ -36,8 +36,8 @@ if [ $failed = 1 ]; then
 fi
 echo "builds done after $((SECONDS - start)) s"
 
-# tests whose verdict is known to differ under verilator run as known failures
-# the longest tests start first
+# tests whose verdict is known to differ under verilator are left out, because such a run
+# stops without its verdict line and writes no data; the longest tests start first
 awk -F' *[|] *' '$1 == "test" { print $2 "\t" $3 }' "$root/dv/coverage/exclusions.txt" > "$out/verdicts.txt"
 awk -v order="$root/dv/coverage/order.txt" -v known="$out/verdicts.txt" '
   BEGIN {
@@ -50,13 +50,11 @@ awk -v order="$root/dv/coverage/order.txt" -v known="$out/verdicts.txt" '
   $1 ~ /^#/ || NF == 0 { next }
   {
     name = $1 "/" $2
-    key = (name in rank) ? rank[name] : 1000
-    if (name in reason && $4 != "xfail") {
-      row = $1 " " $2 " " $3 " xfail " reason[name]
-    } else {
-      row = $0
+    if (name in reason) {
+      print "not run under verilator: " name " seed=" $3 ": " reason[name] > "/dev/stderr"
+      next
     }
-    printf "%04d\t%s\n", key, row
+    printf "%04d\t%s\n", (name in rank) ? rank[name] : 1000, $0
   }' "$list" | sort -s -k1,1n | cut -f2- > "$out/tests.txt"
 "$root/dv/run_tests.sh" "$root/dv/sim_verilator.sh" "$out/tests.txt" | tee "$out/tests.log"
 tests_rc=${PIPESTATUS[0]}
