@@ -1346,74 +1346,74 @@ hit each point. The table gives the tests of the final run that hit it.
    * - ``replay_unsnooped``
      - A snoop of a region marks for replay a read of that region that was
        serialized with an empty snoop set
-     - ``top/downgrade_race_2s``, ``top/downgrade_race_3s``, ``top/dr04_sweep``
+     - ``top/counters``, ``top/downgrade_race_2s``, ``top/downgrade_race_3s``
    * - ``replay_downgrade``
      - A snoop that finds its region Private, and so turns it Shared, marks a
        read for replay (the downgrade race)
-     - ``top/downgrade_race_2s``, ``top/downgrade_race_3s``, ``top/dr04_sweep``
+     - ``top/counters``, ``top/downgrade_race_2s``, ``top/downgrade_race_3s``
    * - ``replay_missing_sharer``
      - A snoop marks for replay a read whose snoop set was not empty but left
        out the snooping socket
-     - ``top/mask_pinned``, ``top/epoch_random``, ``top/mask_random``
+     - ``top/counters``, ``top/dr01_dirty_replay``, ``top/filter_toggle``
    * - ``downgrade_meets_unsnooped``
      - A snoop turns a Private region Shared while a read of the region with
        an empty snoop set has looked up and not retired (first corner case)
-     - ``top/downgrade_race_2s``, ``top/downgrade_race_3s``, ``top/dr04_sweep``
+     - ``top/counters``, ``top/downgrade_race_2s``, ``top/downgrade_race_3s``
    * - ``backinv_meets_snoop_and_read``
      - While a back-invalidation slot holds a region, a remote snoop of the
        region and a local read parked on the slot both reach the result bus
        (second corner case)
-     - ``top/backinv_meets_snoop``
+     - ``top/backinv_meets_snoop``, ``top/llc_order``, ``top/selftest_line_order``
    * - ``way_sweep_pinned``
      - A way sweep op finds a pinned entry and must visit its set again (third
        corner case)
-     - ``rfa/reserve_sweep``, ``rfa/sweep``, ``top/mask_pinned``
+     - ``rfa/reserve_sweep``, ``rfa/sweep``, ``top/counters``
    * - ``leave_with_answers_on_link``
      - A SnpRsp or SnpData leaves on a link after ``LEAVE`` was written
        (fourth corner case)
-     - ``top/leave_rsp_on_link``
+     - ``top/departed_llc``, ``top/leave_join``, ``top/leave_rsp_on_link``
    * - ``epochs_on_line``
      - A new tracker is written behind an older tracker of the same line that
        sampled the other epoch (fifth corner case)
-     - ``top/way_mask_reduce``, ``top/epoch_random``, ``top/mask_random``
+     - ``top/counters``, ``top/filter_toggle``, ``top/leave_join``
    * - ``epochs_on_line_read``
      - The same, with a read as the new tracker (requests of two epochs on one
        line)
-     - ``top/way_mask_reduce``, ``top/epoch_random``, ``top/mask_random``
+     - ``top/counters``, ``top/filter_toggle``, ``top/leave_join``
    * - ``snoop_suppressed_private``
      - A filtered read of a Private region is looked up with no other socket in
        its snoop set
-     - ``rfa/init``, ``rfa/merge``, ``rfa/snoop_sets``
+     - ``rfa/init``, ``rfa/merge``, ``rfa/random``
    * - ``relearn_private``
      - A probe merge turns an Unknown region Private
-     - ``rfa/init``, ``rfa/merge``, ``rfa/snoop_private``
+     - ``rfa/init``, ``rfa/merge``, ``rfa/random``
    * - ``shared_to_private``
      - A probe merge turns a Shared region Private, because no remote socket
        reported the region present
-     - ``rfa/init``, ``rfa/merge``, ``top/link_error_protocol``
+     - ``rfa/init``, ``rfa/merge``, ``rfa/random``
    * - ``read_zero_credit``, ``writeback_zero_credit``, ``snoop_zero_credit``
      - A message of the class waits in a port's transmit queue while the
        port's credit for the class is zero
-     - ``top/link_errors``, ``top/link_error_protocol``, ``top/reset_traffic``
+     - ``top/counters``, ``top/dr06_backinv_dirty``, ``top/leave_join``
    * - ``slots_all_busy``
      - Every back-invalidation slot is busy
-     - ``top/link_errors``, ``top/unexpected``, ``top/mask_random``
+     - ``top/departed_llc``, ``top/link_errors``, ``top/mc8_wake``
    * - ``slot_freed_while_full``
      - A slot frees in a cycle in which exactly one slot is free
-     - ``top/link_errors``, ``top/unexpected``, ``top/mask_random``
+     - ``top/departed_llc``, ``top/link_errors``, ``top/mc8_wake``
    * - ``link_flit_error``, ``link_credit_error``, ``link_protocol_error``
      - The link reports an error of the kind FLIT, CREDIT or PROTOCOL
-     - ``top/link_errors``, ``top/link_error_protocol``, ``top/unexpected``
+     - ``top/link_errors``, ``top/link_error_protocol``, ``top/link_errors_ports``
    * - ``home_unexpected_error``, ``requester_unexpected_error``
      - The home or the requester reports an unexpected message
      - ``top/unexpected``
    * - ``forward_write_buffer``
      - An op in P1 takes its row from the bank's write buffer
-     - ``rfa/init``, ``rfa/same_set``, ``top/backinv_meets_snoop``
+     - ``rfa/init``, ``rfa/random``, ``rfa/random_busy``
    * - ``forward_last_write``
      - An op in P1 takes its row from the write stage, three cycles behind an
        op of the same set
-     - ``rfa/init``, ``top/backinv_meets_snoop``, ``top/downgrade_race_2s``
+     - ``rfa/init``, ``rfa/random``, ``rfa/random_busy``
    * - ``reservation_read``, ``reservation_sweep``
      - A set reservation is taken by a read or by a sweep
      - ``rfa/pinned_retry``, ``rfa/reserve_sweep``, ``rfa/reserve``
@@ -1426,8 +1426,8 @@ a covergroup bin has a single entry in the database for every instance of the
 covergroup, and that covergroup counted no sample in tests that reported
 errors, so every cover point is now a cover property, which is named by
 instance. The set reservation passed on to the oldest waiter has no cover
-point yet. The table names up to three tests of the last full run that hit
-each point, directed tests first.
+point yet. The table names up to three tests that hit each point in the run given under
+Results, directed tests first.
 
 ``link_error_protocol`` (``dv/tb/tb_tests_cov.svh``) was written for
 ``link_protocol_error``, which no other test reached. With two sockets, socket
@@ -1439,4 +1439,73 @@ must complete with no further error and the final memory check.
 Results
 ~~~~~~~
 
+The figures below come from every row of the list for the ``top``, ``rfa``
+and ``hom`` benches (140 rows) except ``search_backpressure``, run under
+Verilator with coverage on a shared 8-core machine, three tests at a time.
+The four ``perf`` rows were not run under coverage. Every row that ran gave the
+same verdict as under the team simulator, and ``link_error_protocol`` passes
+under both. With these rows every cover point is hit and the target passes.
 
+.. list-table:: Line and branch coverage of the design
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+     - Excluded lines, arms
+   * - ``aeg_biv``
+     - 224 of 224 (100.0%)
+     - 84 of 84 (100.0%)
+     - 0, 0
+   * - ``aeg_cfg``
+     - 201 of 201 (100.0%)
+     - 87 of 87 (100.0%)
+     - 0, 0
+   * - ``aeg_hom``
+     - 508 of 508 (100.0%)
+     - 236 of 238 (99.2%)
+     - 0, 0
+   * - ``rtl/include``
+     - 15 of 15 (100.0%)
+     - 2 of 2 (100.0%)
+     - 0, 0
+   * - ``rtl/lib``
+     - 35 of 35 (100.0%)
+     - 15 of 15 (100.0%)
+     - 0, 0
+   * - ``aeg_lnk``
+     - 414 of 417 (99.3%)
+     - 183 of 186 (98.4%)
+     - 1, 2
+   * - ``aeg_rfa``
+     - 438 of 438 (100.0%)
+     - 136 of 136 (100.0%)
+     - 0, 0
+   * - ``aeg_rqt``
+     - 659 of 659 (100.0%)
+     - 326 of 326 (100.0%)
+     - 2, 1
+   * - ``aeg_rse``
+     - 88 of 88 (100.0%)
+     - 33 of 33 (100.0%)
+     - 0, 0
+   * - ``aeg_snp``
+     - 189 of 197 (95.9%)
+     - 97 of 101 (96.0%)
+     - 0, 0
+   * - All
+     - 2771 of 2782 (99.6%)
+     - 1199 of 1208 (99.3%)
+     - 3, 3
+
+Nothing is missed outside ``aeg_hom``, ``aeg_lnk`` and ``aeg_snp``, and
+``aeg_top`` holds no statement that Verilator counts. In ``aeg_snp`` the
+parking of a writeback search behind a busy ``snp_wbq`` port (8 lines, 4 arms)
+is reached only by ``search_backpressure``. In ``aeg_lnk`` no test sends a
+message beyond the granted credits, so the CREDIT error of a receive-queue
+overflow (1 arm) is not reached, and the transmit side's answer to an
+initialization flit at a port that is still idle (3 lines, 1 arm) needs a flit
+from a socket that is not a member. The other three missed arms are the
+untaken side of conditions that held in every run: the output load of
+``aeg_lnk_merge``, and two selections by tracker number in ``aeg_hom`` whose
+writeback-tracker side no run took.
