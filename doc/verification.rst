@@ -1680,11 +1680,267 @@ merge of ``aeg_rfa`` switched off, ``rfa/random`` failed first on
 Not covered
 -----------
 
-The testbench does not yet drive a header flit before a port is up or an
-initialization flit with the wrong socket number. The event counters of
+The testbench does not yet drive a header flit before a port is up. The event counters of
 lookups, hits, allocations and victims are checked exactly only in the
 directed sequence of ``counters_exact``, and against bounds and sums under
 random traffic in ``counters``. The cover point ``snoop_held_cycles`` has stayed at
 zero in every run so far, because the bridge accepts ``llc_wb`` before a
 snoop to the same line falls due, so the rule that holds a snoop behind a
 presented eviction is kept by the model but not exercised.
+
+Coverage
+--------
+
+``make coverage`` runs every row of the test list under Verilator with line,
+branch and user coverage. It fails unless every unit of the design, and the
+design as a whole, reach 90% of lines and 90% of branches, and unless every
+cover point of the bound cover modules is hit by at least one test. It also
+fails when a test fails, when a test that passed left no coverage data, and on
+any line of the coverage data that the report cannot parse.
+
+Running
+~~~~~~~
+
+``dv/coverage.sh`` sets ``COVERAGE=1`` for ``dv/sim_verilator.sh``, which then
+builds each bench into ``$(BUILD)/verilator_cov/<bench>`` with
+``--coverage-line --coverage-user`` and ``dv/coverage/coverage.vlt`` added to
+the options of the plain build, and gives every run its own data file in
+``$(BUILD)/coverage/dat``. The four benches are built at once. The top-level
+bench takes ``VERILATOR_JOBS`` compile jobs and each of the others a quarter
+of them, because the top level takes longest to compile. The tests then run
+``JOBS`` at a time, those named in ``dv/coverage/order.txt`` first because they
+run longest, with a limit of 1,800 s each. ``JOBS`` and ``VERILATOR_JOBS``
+default to the number of cores.
+
+A test whose verdict under Verilator is known to differ from the team
+simulator's is named in the exclusions file with its reason and is left out of
+the run, because such a run stops on a checker without its verdict line. A
+failing test ends in ``$fatal`` or ``$stop`` and writes no data, so it adds
+nothing to the figures.
+
+.. list-table:: Files of a coverage run
+   :header-rows: 1
+
+   * - File in ``$(BUILD)/coverage``
+     - Contents
+   * - ``summary.txt``
+     - lines and branches per unit, hits and tests of every cover point, and
+       the excluded lines
+   * - ``missed.txt``
+     - the lines and branches that no test reached, per file
+   * - ``coverage.info``
+     - line data of every file in lcov format, from ``verilator_coverage``
+   * - ``merged.dat``
+     - the merged coverage database
+   * - ``tests.txt``, ``tests.log``
+     - the list as it was run and the verdicts
+
+Line and branch coverage
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Only the shipped design is counted: the files under ``rtl/`` other than the
+macro simulation models in ``rtl/lib/sim`` and the bound checkers
+(``*_sva.sv``). ``dv/coverage/coverage.vlt`` switches coverage off in the
+testbench, the models and the checkers, which also keeps the runs short. A unit
+is a folder of ``rtl/``. The functions of ``rtl/include`` are counted as a unit
+of their own.
+
+``dv/coverage/report.py`` merges the data files with ``verilator_coverage``.
+A line is taken from its lcov output and is hit when any point on it was hit in
+any instance. A branch is an ``if`` or ``else`` arm or an arm of a conditional
+operator at one place in the source, and is hit when it was taken in any
+instance. Continuous assignments without a conditional operator have no points.
+
+Exclusions
+~~~~~~~~~~
+
+Every exclusion is a row of ``dv/coverage/exclusions.txt`` with its reason. A
+``code`` row names a file and a text. Every line of the file that holds the
+text is left out, with every branch whose condition or first line is on it,
+and a row whose text is found nowhere fails the target, so an exclusion cannot
+outlive its code. A ``test`` row names a test whose verdict under Verilator
+differs.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are ``cover property`` statements in modules bound to the
+units (``dv/cov``), so they read the units' own signals and change no design
+file. They are listed in ``dv/cov/cov.f``, which every
+bench reads, and also run under the team simulator, which does not report them.
+Under Verilator a cover property counts the cycles in which it holds. A point is hit when its count summed over
+every instance and test is above zero. ``summary.txt`` lists the tests that
+hit each point. The table gives the tests of the final run that hit it.
+
+.. list-table:: Cover points of the bound modules
+   :header-rows: 1
+
+   * - Point
+     - Event
+     - Hit by
+   * - ``replay_unsnooped``
+     - A snoop of a region marks for replay a read of that region that was
+       serialized with an empty snoop set
+     - ``top/counters``, ``top/downgrade_race_2s``, ``top/downgrade_race_3s``
+   * - ``replay_downgrade``
+     - A snoop that finds its region Private, and so turns it Shared, marks a
+       read for replay (the downgrade race)
+     - ``top/counters``, ``top/downgrade_race_2s``, ``top/downgrade_race_3s``
+   * - ``replay_missing_sharer``
+     - A snoop marks for replay a read whose snoop set was not empty but left
+       out the snooping socket
+     - ``top/counters``, ``top/dr01_dirty_replay``, ``top/filter_toggle``
+   * - ``downgrade_meets_unsnooped``
+     - A snoop turns a Private region Shared while a read of the region with
+       an empty snoop set has looked up and not retired (first corner case)
+     - ``top/counters``, ``top/downgrade_race_2s``, ``top/downgrade_race_3s``
+   * - ``backinv_meets_snoop_and_read``
+     - While a back-invalidation slot holds a region, a remote snoop of the
+       region and a local read parked on the slot both reach the result bus
+       (second corner case)
+     - ``top/backinv_meets_snoop``, ``top/llc_order``, ``top/selftest_line_order``
+   * - ``way_sweep_pinned``
+     - A way sweep op finds a pinned entry and must visit its set again (third
+       corner case)
+     - ``rfa/reserve_sweep``, ``rfa/sweep``, ``top/counters``
+   * - ``leave_with_answers_on_link``
+     - A SnpRsp or SnpData leaves on a link after ``LEAVE`` was written
+       (fourth corner case)
+     - ``top/departed_llc``, ``top/leave_join``, ``top/leave_rsp_on_link``
+   * - ``epochs_on_line``
+     - A new tracker is written behind an older tracker of the same line that
+       sampled the other epoch (fifth corner case)
+     - ``top/counters``, ``top/filter_toggle``, ``top/leave_join``
+   * - ``epochs_on_line_read``
+     - The same, with a read as the new tracker (requests of two epochs on one
+       line)
+     - ``top/counters``, ``top/filter_toggle``, ``top/leave_join``
+   * - ``snoop_suppressed_private``
+     - A filtered read of a Private region is looked up with no other socket in
+       its snoop set
+     - ``rfa/init``, ``rfa/merge``, ``rfa/random``
+   * - ``relearn_private``
+     - A probe merge turns an Unknown region Private
+     - ``rfa/init``, ``rfa/merge``, ``rfa/random``
+   * - ``shared_to_private``
+     - A probe merge turns a Shared region Private, because no remote socket
+       reported the region present
+     - ``rfa/init``, ``rfa/merge``, ``rfa/random``
+   * - ``read_zero_credit``, ``writeback_zero_credit``, ``snoop_zero_credit``
+     - A message of the class waits in a port's transmit queue while the
+       port's credit for the class is zero
+     - ``top/counters``, ``top/dr06_backinv_dirty``, ``top/leave_join``
+   * - ``slots_all_busy``
+     - Every back-invalidation slot is busy
+     - ``top/departed_llc``, ``top/link_errors``, ``top/mc8_wake``
+   * - ``slot_freed_while_full``
+     - A slot frees in a cycle in which exactly one slot is free
+     - ``top/departed_llc``, ``top/link_errors``, ``top/mc8_wake``
+   * - ``link_flit_error``, ``link_credit_error``, ``link_protocol_error``
+     - The link reports an error of the kind FLIT, CREDIT or PROTOCOL
+     - ``top/link_errors``, ``top/link_error_protocol``, ``top/link_errors_ports``
+   * - ``home_unexpected_error``, ``requester_unexpected_error``
+     - The home or the requester reports an unexpected message
+     - ``top/unexpected``
+   * - ``forward_write_buffer``
+     - An op in P1 takes its row from the bank's write buffer
+     - ``rfa/init``, ``rfa/random``, ``rfa/random_busy``
+   * - ``forward_last_write``
+     - An op in P1 takes its row from the write stage, three cycles behind an
+       op of the same set
+     - ``rfa/init``, ``rfa/random``, ``rfa/random_busy``
+   * - ``reservation_read``, ``reservation_sweep``
+     - A set reservation is taken by a read or by a sweep
+     - ``rfa/pinned_retry``, ``rfa/reserve_sweep``, ``rfa/reserve``
+   * - ``reservation_released``
+     - A set reservation is released
+     - ``rfa/pinned_retry``, ``rfa/reserve``, ``rfa/reserve_sweep``
+
+The error kinds were first a covergroup bound to ``aeg_cfg``. Under Verilator
+a covergroup bin has a single entry in the database for every instance of the
+covergroup, and that covergroup counted no sample in tests that reported
+errors, so every cover point is now a cover property, which is named by
+instance. The set reservation passed on to the oldest waiter has no cover
+point yet. The table names up to three tests that hit each point in the run given under
+Results, directed tests first.
+
+``link_error_protocol`` (``dv/tb/tb_tests_cov.svh``) was written for
+``link_protocol_error``, which no other test reached. With two sockets, socket
+0 receives on its port to socket 1 an initialization flit that names socket 0,
+2 and 3 in turn. Each must set exactly ``ERR_STATUS.PROTOCOL`` with the port
+and code in ``ERR_INFO``, and none at socket 1. Random traffic follows, which
+must complete with no further error and the final memory check.
+
+Results
+~~~~~~~
+
+The figures below come from every row of the list for the ``top``, ``rfa``
+and ``hom`` benches (140 rows) except ``search_backpressure``, run under
+Verilator with coverage on a shared 8-core machine, three tests at a time.
+The four ``perf`` rows were not run under coverage. Every row that ran gave the
+same verdict as under the team simulator, and ``link_error_protocol`` passes
+under both. With these rows every cover point is hit and the target passes.
+
+.. list-table:: Line and branch coverage of the design
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+     - Excluded lines, arms
+   * - ``aeg_biv``
+     - 224 of 224 (100.0%)
+     - 84 of 84 (100.0%)
+     - 0, 0
+   * - ``aeg_cfg``
+     - 201 of 201 (100.0%)
+     - 87 of 87 (100.0%)
+     - 0, 0
+   * - ``aeg_hom``
+     - 508 of 508 (100.0%)
+     - 236 of 238 (99.2%)
+     - 0, 0
+   * - ``rtl/include``
+     - 15 of 15 (100.0%)
+     - 2 of 2 (100.0%)
+     - 0, 0
+   * - ``rtl/lib``
+     - 35 of 35 (100.0%)
+     - 15 of 15 (100.0%)
+     - 0, 0
+   * - ``aeg_lnk``
+     - 414 of 417 (99.3%)
+     - 183 of 186 (98.4%)
+     - 1, 2
+   * - ``aeg_rfa``
+     - 438 of 438 (100.0%)
+     - 136 of 136 (100.0%)
+     - 0, 0
+   * - ``aeg_rqt``
+     - 659 of 659 (100.0%)
+     - 326 of 326 (100.0%)
+     - 2, 1
+   * - ``aeg_rse``
+     - 88 of 88 (100.0%)
+     - 33 of 33 (100.0%)
+     - 0, 0
+   * - ``aeg_snp``
+     - 189 of 197 (95.9%)
+     - 97 of 101 (96.0%)
+     - 0, 0
+   * - All
+     - 2771 of 2782 (99.6%)
+     - 1199 of 1208 (99.3%)
+     - 3, 3
+
+Nothing is missed outside ``aeg_hom``, ``aeg_lnk`` and ``aeg_snp``, and
+``aeg_top`` holds no statement that Verilator counts. In ``aeg_snp`` the
+parking of a writeback search behind a busy ``snp_wbq`` port (8 lines, 4 arms)
+is reached only by ``search_backpressure``. In ``aeg_lnk`` no test sends a
+message beyond the granted credits, so the CREDIT error of a receive-queue
+overflow (1 arm) is not reached, and the transmit side's answer to an
+initialization flit at a port that is still idle (3 lines, 1 arm) needs a flit
+from a socket that is not a member. The other three missed arms are the
+untaken side of conditions that held in every run: the output load of
+``aeg_lnk_merge``, and two selections by tracker number in ``aeg_hom`` whose
+writeback-tracker side no run took.
