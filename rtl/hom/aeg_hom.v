@@ -386,6 +386,11 @@ module aeg_hom (
   wire stg_byp_q;
   wire [TRK_W-1:0] stg_trk_q;
   wire [LINE_W-1:0] stg_addr_q;
+  wire stg_own_q;
+  wire [RID_W-1:0] stg_rid_q;
+  wire [SRC_W-1:0] stg_soc_q;
+  wire [SRC_N-1:0] stg_sset_q;
+  wire [TRK_W-1:0] stg_blt_q;
   // the search outcome in its own cycle is read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   wire stg_byp;
@@ -409,6 +414,7 @@ module aeg_hom (
       .rd_soc(rd_msg_soc),
       .rd_rid(rd_msg_rid),
       .rd_sset(rd_msg_sset),
+      .rd_blt(blt_new),
       .stg_hit(stg_rd_hit),
       .hld_release(hld_release),
       .mem_byp_room(mem_byp_room),
@@ -426,6 +432,11 @@ module aeg_hom (
       .stg_byp_q(stg_byp_q),
       .stg_trk_q(stg_trk_q),
       .stg_addr_q(stg_addr_q),
+      .stg_own_q(stg_own_q),
+      .stg_rid_q(stg_rid_q),
+      .stg_soc_q(stg_soc_q),
+      .stg_sset_q(stg_sset_q),
+      .stg_blt_q(stg_blt_q),
       .stg_byp(stg_byp),
       .stg_byp_cancel(stg_byp_cancel),
       .res_valid_q(res_valid_q),
@@ -730,20 +741,18 @@ module aeg_hom (
 
   // tracker fields
   always @(posedge clk) begin
-    // lines are written from the arrival stages, before anything reads them,
-    // so the late arriving line loads only the stage registers
+    // fields are written from the arrival stages, before anything reads them,
+    // so the late arriving request loads only the stage registers
     if (stg_valid_q) begin
       trk_addr_q[stg_trk_q] <= stg_addr_q;
+      rd_own_q[stg_trk_q]   <= stg_own_q;
+      rd_rid_q[stg_trk_q]   <= stg_rid_q;
+      rd_soc_q[stg_trk_q]   <= stg_soc_q;
+      rd_sset_q[stg_trk_q]  <= stg_sset_q;
+      rd_blt_q[stg_trk_q]   <= stg_blt_q;
     end
     if (wb_stg_valid) begin
       trk_addr_q[{WB_TOP, wb_stg_idx}] <= wb_stg_addr;
-    end
-    if (rd_take) begin
-      rd_own_q[rd_new]  <= rd_msg_own;
-      rd_rid_q[rd_new]  <= rd_msg_rid;
-      rd_soc_q[rd_new]  <= rd_msg_soc;
-      rd_sset_q[rd_new] <= rd_msg_sset;
-      rd_blt_q[rd_new]  <= blt_new;
     end
     if (mreq_rd_wr_fire) begin
       rd_wblt_q[mreq_fire_trk] <= (mreq_fire_trk < WB_BASE) ? rd_blt_q[mreq_fire_trk] : {TRK_W{1'b0}};

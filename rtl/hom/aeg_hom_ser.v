@@ -19,6 +19,7 @@ module aeg_hom_ser (
     input wire [1:0] rd_soc,
     input wire [6:0] rd_rid,
     input wire [3:0] rd_sset,
+    input wire [5:0] rd_blt,
     input wire [79:0] stg_hit,
     input wire [79:0] hld_release,
     input wire mem_byp_room,
@@ -42,6 +43,11 @@ module aeg_hom_ser (
     output reg stg_byp_q,
     output reg [5:0] stg_trk_q,
     output reg [41:0] stg_addr_q,
+    output reg stg_own_q,
+    output reg [6:0] stg_rid_q,
+    output reg [1:0] stg_soc_q,
+    output reg [3:0] stg_sset_q,
+    output reg [5:0] stg_blt_q,
     output wire stg_byp,
     output wire stg_byp_cancel,
 
@@ -142,11 +148,8 @@ module aeg_hom_ser (
   assign ser_next_trk  = ser_any ? ser_idx : rd_new;
 
   // arrival stage
-  // the table is searched in the cycle after arrival, so a new tracker waits
-  // for that cycle unless it owned its line at once
-
-  reg [SRC_N-1:0] stg_sset_q;
-
+  // the arriving read loads only this stage, and its tracker takes the line
+  // and the other fields from here one cycle later, before anything reads them
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stg_valid_q <= 1'b0;
@@ -162,6 +165,16 @@ module aeg_hom_ser (
         stg_sset_q <= rd_sset;
         stg_addr_q <= rd_addr;
       end
+    end
+  end
+
+  // the other fields of the staged read, written into its tracker from here
+  always @(posedge clk) begin
+    if (rd_take) begin
+      stg_own_q <= rd_msg_own;
+      stg_rid_q <= rd_rid;
+      stg_soc_q <= rd_soc;
+      stg_blt_q <= rd_blt;
     end
   end
 

@@ -94,7 +94,7 @@ module aeg_hom_sva (
     for (int t = 0; t < RD_N; t++) begin
       if (rd_live_q[t] && rd_wait_q[t] && !(stg_valid_q && stg_byp && stg_trk_q == t) &&
           !(u_ser.res_valid_q && u_ser.res_own && u_ser.res_trk_q == t)) begin
-        blt_waiting[rd_blt_q[t]] = 1'b1;
+        blt_waiting[(stg_valid_q && stg_trk_q == t) ? u_blt.new_idx_q : rd_blt_q[t]] = 1'b1;
       end
     end
     go_addr = trk_addr_q[{2'b11, go_wb}];
