@@ -292,6 +292,16 @@ returns an acknowledge. Responses may return in any order. The bridge has at
 most one request outstanding per tag. Memory must give a read that follows an
 acknowledged write to the same line the written data.
 
+A read that reaches the home while the memory port is idle is sent to memory
+before the home knows whether its line is free. When the line turns out to be
+held by an earlier request, the home discards the data of that read and reads
+the line again, with the same tag, once the line has been released and the
+first read has been answered. Such a discarded read may be sent before, during
+or after a write of the same line by the earlier request, and memory may
+answer it with either value of the line. A read whose data the home uses is
+always sent after every write of its line by an earlier request has been
+acknowledged. A read request therefore causes one or two memory reads.
+
 Link layer
 ----------
 
@@ -565,9 +575,10 @@ waiting read gets Retry (Filter entries) and re-enters when a tracker of its
 set retires. In broadcast mode the rule does not apply.
 
 The home serializes requests per line. It has 48 read trackers, 16
-writeback trackers and a 64-entry blocked-line table. When the line is free, the home reads
-memory and sends SnpShared (for RdShared) or SnpInv (for RdOwn) to every socket
-of the snoop set, including its own socket when named, and collects every
+writeback trackers and a 64-entry blocked-line table. When the line is free,
+the home reads memory (or keeps the read it sent on arrival, as given under
+Memory port) and sends SnpShared (for RdShared) or SnpInv (for RdOwn) to every
+socket of the snoop set, including its own socket when named, and collects every
 response. At most one response carries dirty data. Dirty data replaces the
 memory data and is always written to memory before the line is released. The
 home answers with CompData.
@@ -1395,6 +1406,8 @@ hierarchical references. They are part of this specification.
      - That request's line address, message opcode (4 bits, RdShared or
        RdOwn), requester socket, requester tracker and snoop set (socket
        mask)
+   * - ``aeg_hom.hom_ser_tag``
+     - The ``mem_req_tag`` of that request's memory reads (6 bits)
    * - ``aeg_hom`` channel ``hom_rsp``, ``aeg_rqt`` channels ``rqt_req``
        and ``rqt_rsp``
      - The message channels of the unit interfaces, watched for CompData,

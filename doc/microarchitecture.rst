@@ -219,7 +219,8 @@ is split into modules.
    * - ``aeg_hom_arv``
      - Source picks of the read and writeback queue heads, free tracker picks
    * - ``aeg_hom_ser``
-     - Serialization pick, serialized request register, arrival stage
+     - Serialization pick, serialized request register, arrival stage,
+       search result stage
    * - ``aeg_hom_in``
      - Response input register and the checks that a response is awaited
    * - ``aeg_hom_wbt``
@@ -241,27 +242,71 @@ written into the line buffer, which has one write port. A read and a
 writeback of one line offered in the same cycle are ordered read first.
 
 The local request reaches the home from the requester through the loopback
-late in its cycle, unless it waits in the link's local queue. The source picks of the read and writeback heads are
-therefore made twice, with and without the local source, from the remote
-valids and the round-robin priority, and the local valid only chooses between
-the two results. The other picks of the unit are the library's masked pick
-(``aeg_rr_pick``).
+late in its cycle, unless it waits in the link's local queue. The source picks
+of the read and writeback heads are therefore two instances of the library's
+pick with a late requester (``aeg_rr_pick_late``). It makes the pick twice,
+with and without the local source, from the remote valids and the round-robin
+priority, and the local valid only chooses between the two results and
+drives the last gate of each ready. The other picks of the unit are the
+library's masked pick (``aeg_rr_pick``). The arriving request loads only
+stage registers. A read tracker takes its line, opcode, requester, snoop set
+and table entry number from the arrival stage one cycle later, and a
+writeback tracker and its table entry take their line from the table's
+writeback stage one cycle later, before anything reads them.
 
 The blocked-line table is searched in the cycle after an arrival, from the
 registered line, so the arriving line only loads registers. The tail that an
 arrival hits is cleared at the end of that cycle, and the entries taken in the
 arrival cycle are left out of the search, so the result is the one the table
-held when the request arrived. A new read or writeback waits that cycle
-before it can own its line. A read to a free line is still offered to the
-memory port in its arrival cycle. When the search then finds the line held,
-the request register drops the read before ``mem_req_valid`` is raised, and
-the tracker waits for its predecessor as any other read does. A read and a
-writeback of one line taken in the same cycle miss each other in that
-search, so their lines are compared in the search cycle as well, and the
-writeback then waits behind the read, which keeps the order that the two
-had at arrival. An entry released at the end of the arrival cycle is no
-longer valid in the search, and one released in the search cycle is not
-waited for.
+held when the request arrived. A read and a writeback of one line taken in the
+same cycle miss each other in that search, so their lines are compared in the
+search cycle as well, and the writeback then waits behind the read, which
+keeps the order that the two had at arrival. An entry released at the end of
+the arrival cycle is no longer valid in the search, and one released in the
+search cycle is not waited for.
+
+A writeback tracker takes the search result at the end of the search cycle.
+For a read, the result (held or free, the predecessor and whether it is
+still to be waited for) is registered in a result stage, and only that stage
+writes the 48 read trackers, so the 80-entry compare and its OR drive a few
+registers instead of every tracker. A new read therefore keeps its arrival
+wait for two cycles and owns a free line at the end of the second. A
+release in the result cycle is applied by the stage itself, and the arrival
+stage holds the tracker's wait in the cycle before, so the predecessor of an
+earlier use of the tracker cannot end it.
+
+A read that arrives while the memory port is idle, no other read is being
+serialized and a tracker with a free tag is available is loaded into the
+memory request register in its arrival cycle, before the search is known, so
+``mem_req_valid`` rises in the next cycle from the register alone. This early
+read keeps the local Private miss at 6 cycles with the search off the paths
+to ``mem_req_valid``, to the port's handshake and to the tracker state. When
+the search finds the line held, the read stays on the port and the result
+stage marks it discarded. Its answer is then neither written into the line
+buffer nor counted as the tracker's read and only frees the tag, and an
+answer that comes before the mark is written is matched against the result
+stage. The tracker waits for its predecessor as any other read does and reads
+again once it owns the line and the discarded read has been answered,
+because both reads carry the tracker's tag. The discarded read may meet a
+write of the same line that the predecessor has not yet sent or that memory
+has not yet acknowledged, which is harmless because its data is dropped. The
+kept read is sent only after the line has been released, which is after every
+write of it has been acknowledged. The tracker and its line buffer row are
+held until the second read returns, as for any read.
+
+The other way to take the search off this path was to have the requester
+present the line of a local read one cycle ahead of its valid, beside the
+link's loopback, so that the search could run in the cycle before arrival.
+That changes ``aeg_rqt``, ``aeg_lnk`` and the timing of the request channel
+between them, while the early read is contained in ``aeg_hom`` and needs only
+the ordering rule given under Memory port in the interface specification. Its
+cost is memory bandwidth. In the unit's random tests about one read in 25
+reaches a held line through an idle port and is read twice.
+
+A snoop is sent to the lowest socket left on its tracker's list, and the
+one-hot grant of the snoop pick clears that socket at the tracker, so the
+pick's index only builds the message and stays out of the loop from the
+lists through the pick and back.
 The line buffer's write pick moves its priority one cycle after a grant,
 because the grant depends on the late ``lnk_hom_rsp_ready`` and would
 otherwise steer a 64-bit mask. The pick is also registered and checked against

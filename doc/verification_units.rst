@@ -254,8 +254,9 @@ decides in advance how every snooped socket answers, with at most one dirty
 answer (SnpData, M). Snoop responses, CompAck and WbData return on
 ``lnk_hom`` after random delays and in any order. CompData and WbGo, and the
 snoops, are accepted with random backpressure. Memory answers out of order
-after a random latency and can refuse writes at the port or hold their
-acknowledges.
+after a random latency and can refuse writes at the port, hold their
+acknowledges, hold read answers, or answer in the cycle after it takes a
+request.
 
 In the tests with stray messages, ``lnk_hom`` also carries messages that no
 tracker or entry waits for, with random address, state, flag and data. Each
@@ -294,9 +295,12 @@ Checks
        the granted state table, present vector, and data equal to the dirty
        data, or the line's last written value
    * - Memory
-     - One read per read request while it owns the line. One write with the
-       dirty data or the WbData, none for a clean read or a cancelled WbData.
-       No tag reused while outstanding, and no stale line handed on.
+     - One kept read per read request while it owns the line, with the tag
+       given by ``hom_ser_tag``. At most one more read per request, first
+       presented in the cycle after the request arrived while it did not
+       own its line, with the same tag. One write with the dirty
+       data or the WbData, none for a clean read or a cancelled WbData. No
+       tag reused while outstanding, and no stale line handed on.
    * - Pools
      - At most 48 reads before CompData, 16 writebacks before WbGo and 64
        completed reads waiting for CompAck
@@ -332,6 +336,15 @@ Tests
        writebacks that must be taken and granted
    * - ``blt_full``
      - CompAck held until 64 completed lines are blocked, then released
+   * - ``early_discard``
+     - Reads, one at a time with the memory port idle, of lines whose
+       holders wait for dirty snoop answers, for write acknowledges, or are
+       writebacks. Every such read must read memory early and complete with
+       the holder's data. Where the holder waits for snoop answers, the
+       early read returns the line's old value. One group also has its
+       early answers held until the readers own their lines and have taken
+       dirty snoop answers, and one has memory answer in the cycle after
+       each early read.
    * - ``random``
      - 20,000 cycles of mixed traffic
    * - ``random_conflict``
