@@ -28,6 +28,9 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
+# aeg_rse has 1,701 ports around a die of about 32 um a side, so pins take every track
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # the reset reaches every register on one net until placement buffers it, so the floorplan's
 # repair times data pins only
 export PRE_FLOORPLAN_TCL = $(AEG_HOME)/syn/pnr/data_pins_only.tcl
