@@ -290,7 +290,9 @@ than with a pick made in the cycle of the snoop.
 
 Snoop trackers issue their filter ops in the order they were taken. A
 writeback search that cannot be issued in its cycle waits in a holding
-register. Dirty data from the LLC or from a writeback tracker is kept in a
+register. The holding register is loaded from the lowest waiting tracker,
+found by a log-depth pick, and its address is an and-or of the tracker
+records under the one-hot pick. Dirty data from the LLC or from a writeback tracker is kept in a
 64-row buffer until the response leaves.
 
 Responses to the home leave through a skid of two slots, taken in turn. The
@@ -341,16 +343,20 @@ is offered to the home and a new request of that class is queued behind it.
 The entry is written on every accepted request, because the slot at the write
 pointer is free while there is room.
 
-The room bit is registered from the count after the cycle's accepted request,
-as if the home took nothing in that cycle, so the home's late ready does not
-reach it. A slot that the home frees is therefore offered again one cycle
-later. The fifth entry is the spare that this needs: room is high whenever an
-exact count over four entries would give room, and the extra request it may
-admit always finds a slot. The empty and filled states, which select between
-the head and the requester's message, are registered too. Both are worked
-out for the two values of the home's ready before it arrives, so that ready
-only selects between them, as it does for the count and the pointers. The
-local valid into the home gains only one gate.
+The write and read pointers are one-hot, so a step is a rotation and the
+head is an and-or of the entries. The room bit is registered from the count
+after the cycle's accepted request, as if the home took nothing in that
+cycle, so the home's late ready does not reach it. A slot that the home
+frees is therefore offered again one cycle later. The fifth entry is the
+spare that this needs. Room is high whenever an exact count over four
+entries would give room, and the extra request it may admit always finds a
+slot. The empty and filled states, which select between the head and the
+requester's message, are registered too. Both are worked out for the two
+values of the home's ready before it arrives, so that ready only selects
+between them, as it does for the count and the pointers. That ready passes a
+multiplexer by ``socket_id`` first, and in the full design it depends on the
+link's own outputs of the same cycle, so it is the latest signal into the
+link. The local valid into the home gains only one gate.
 
 Each receive port takes flits into a register with a skid register beside
 it, so ``lnk_rx_ready`` comes from a register. A header is unpacked one
@@ -417,3 +423,107 @@ read selects a counter with ``paddr[5:2]``.
 Error reports are merged with a fixed priority (link, home, requester) into
 ``ERR_INFO`` when ``ERR_STATUS`` is clear after this cycle's write, and every
 reported bit is set at once.
+
+Layout
+------
+
+The design is laid out one unit at a time (``make pnr``), because the whole
+of about 460,000 cells is too large for one run of the flow. Each unit is
+synthesized alone from the shared sources with ``syn/pnr/unit.sdc`` and then
+placed and routed by the OpenROAD flow scripts for ASAP7 at 1,667 ps, with
+``syn/pnr/config.mk`` as the one configuration for every unit
+(``DESIGN_NAME`` names the unit). The units are ``aeg_cfg``, ``aeg_rse``,
+``aeg_snp``, ``aeg_biv``, ``aeg_lnk``, ``aeg_hom``, ``aeg_rfa`` and
+``aeg_rqt``, and the reset synchronizer and glue of ``aeg_top`` are not laid
+out on their own. Timing is repaired and reported at the slow corner (WC)
+and at the fast corner (BC).
+
+Ports that are also ports of ``aeg_top`` keep the budgets of the top-level
+constraints. Every other port faces another unit and gets the budget below.
+``aeg_rse`` has no clock, so its ports are timed against a clock of the same
+period that no pin carries.
+
+.. list-table:: Port budgets of a unit (ps)
+   :header-rows: 1
+
+   * - Port
+     - Maximum delay
+     - Minimum delay
+     - Reason
+   * - Port of ``aeg_top``
+     - 400
+     - 50
+     - as in the top-level constraints
+   * - Input from another unit
+     - 300
+     - 20
+     - the neighbour launches from a register with a few gates behind it,
+       and its fastest clock to output at BC, about 30 ps, less 10 ps of
+       skew between the units bounds the earliest change
+   * - Output to another unit
+     - 300
+     - -20
+     - the neighbour captures into a register behind a few gates, and its
+       register holds its input up to 10 ps after a clock that may arrive
+       10 ps late
+   * - ``socket_id``, ``socket_present``
+     - none
+     - none
+     - straps, no path starts there
+
+A path that passes through a unit therefore keeps 1,067 ps. The budgets do
+not add up to the full design for a path that crosses three or more units,
+so the full-size synthesis stays the check of such paths.
+
+Arrays of more than 4,096 bits are built from the PDK's macros through the
+RAM wrappers: the filter banks of ``aeg_rfa`` from twelve single-port
+``fakeram7_256x256``, and the line buffers of ``aeg_rqt``, ``aeg_hom`` and
+``aeg_snp`` from ``fakeregfile_128x64`` and ``fakeregfile_64x64`` with their
+write masks. The three macros are named in the configuration, with their
+Liberty files added at both corners, a halo of 2 um and no GDS of their
+own. Until placement the reset reaches every register on one unbuffered
+net, so the repair in the floorplan step times data pins only, and the
+recovery and removal checks of the asynchronous resets count from placement
+on.
+
+A unit passes when every net is routed, the router reports no DRC
+violation, and no setup or hold slack is negative at either corner.
+``syn/pnr/report.py`` prints these figures from the flow's reports, with the
+cell count, area and utilization, and fails when a report or a figure is
+missing.
+
+.. list-table:: Layout of single units (``make pnr``, slack in ps)
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Utilization
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - DRC
+     - Unrouted nets
+   * - ``aeg_cfg``
+     - 2,974
+     - 440.6
+     - 0.568
+     - 311.29
+     - 33.14
+     - 604.83
+     - 17.88
+     - 0
+     - 0
+   * - ``aeg_biv``
+     - 17,789
+     - 2,310.7
+     - 0.548
+     - 298.97
+     - 18.51
+     - 690.06
+     - 8.05
+     - 0
+     - 0
+
+Cell counts include tap and tie cells and exclude fillers.
