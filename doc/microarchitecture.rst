@@ -179,28 +179,35 @@ entry that is free in P3, so it sees a take by the op one cycle ahead.
 The waiters are kept in a queue of 112 records (tracker or sweep, bank and
 set) with the oldest in entry 0. A read's record is found through a presence
 bit per tracker, which is written in P3. The queue itself is written one
-cycle later from a registered insert and a registered removal, because the
-removal compares every record with the tracker or set and closes the gap
-with a prefix OR over the entries. At most one record is added and one
-removed per cycle. The op in P3 adds or removes at most one, and the
-resolution removes one only in cycles in which the op in P3 removes none.
-A sweep's record is searched in P2 and registered for P3.
+cycle later from a registered insert and a registered removal. The record to
+remove is searched in the cycle of the decision, in the places that the
+records take after that cycle's move, and the search result is registered,
+so the next cycle closes the gap with a prefix OR from a register. The op in
+P3 and the resolution are searched apart, because the choice between them
+comes late. At most one record is added and one removed per cycle. The op in
+P3 adds or removes at most one, and the resolution removes one only in
+cycles in which the op in P3 removes none. A sweep's record is searched in
+P2 and registered for P3.
 
-Every cycle the queue, with the pending insert at its tail and the pending
-removal left out, is searched for the oldest record of each reserved set and
-for the oldest record of a set without a reservation, each a log-depth
-lowest-bit pick over 113 candidates. The picks are registered and steer the
-table only in the next cycle. A release uses the pick of its entry, and is
-left pending when the pick of a set without a reservation is older or when
-the removal of the cycle before names the picked record. The picks miss the
-changes of the cycle before, so the resolution of pending and free entries
-runs only in a cycle that follows a cycle without record or reservation
-changes and whose own P3 op changes neither. It may still miss a record
-added in the cycle before, which is the youngest and only matters when no
-other record exists.
+The compares of every record with the four reserved sets are registers kept
+beside the records. They move with the records and are redone for the one
+reservation that changes its set in a cycle (a take or a resolution), from
+the records before the move. Every cycle the queue, with the pending insert
+at its tail and the pending removal left out, is searched for the oldest
+record of each reserved set and for the oldest record of a set without a
+reservation, each a tree of two-way choices over 128 places. The picks are
+registered and steer the table only in the next cycle. A release uses the
+pick of its entry, and is left pending when the pick of a set without a
+reservation is older or when the removal of the cycle before names the
+picked record. The picks miss the changes of the cycle before, so the
+resolution of pending and free entries runs only in a cycle that follows a
+cycle without record or reservation changes and whose own P3 op changes
+neither. It may still miss a record added in the cycle before, which is the
+youngest and only matters when no other record exists.
 
 The wake of a release, pass or resolution is registered and pulses
-``rfa_rsv_wake_*`` in the result cycle of the op that released it. The pulse
+``rfa_rsv_wake_*`` in the result cycle of the op that released it, or in the
+cycle after the resolution. The pulse
 is compared with the set of every op in P0 to P3, as ``rqt_wake_*`` is, and
 sets ``rfa_res_wake`` for those ops. ``aeg_rqt`` decodes the tracker named in
 the pulse and wakes that tracker alone, so the waiters of a busy set do not
@@ -212,6 +219,40 @@ The slot-wait bits are ordered by a four by four age matrix. While any is
 set, the free slots seen by the replacement logic are forced to zero for
 every op except one of the holder whose bit is oldest. The bar comes from
 registered state and adds one gate to the free-slot input of P3.
+
+.. list-table:: Reservation logic timing after each round (``make synth``, slow corner, 1,667 ps)
+   :header-rows: 1
+
+   * - Round
+     - Change
+     - ``aeg_rfa`` worst slack (ps)
+     - ``aeg_biv`` worst slack (ps)
+   * - 1
+     - picks behind the compares of every record with the reserved sets
+     - -103.8
+     - -131.5
+   * - 2
+     - picks as trees of two-way choices
+     - -230.5
+     - -33.9
+   * - 3
+     - compares kept as registers beside the records
+     - -212.4
+     - 78.2
+   * - 4
+     - removal search registered
+     - -136.9
+     - 66.4
+   * - 5
+     - age order of the picks registered with them
+     - -55.1
+     - 10.2
+
+``aeg_biv`` was not changed in these rounds, so its spread from -131.5 ps to
+78.2 ps is the spread of the synthesis runs themselves. In every round the
+worst path of ``aeg_rfa`` was in ``aeg_rfa_rsv`` and began at a register
+that fans out to every record, behind the unbuffered fan-out that the
+synthesis figure charges.
 
 .. list-table:: Reservation events (``aeg_rfa_rsv``)
    :header-rows: 1
