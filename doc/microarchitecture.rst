@@ -322,6 +322,39 @@ pulses two cycles after the message is taken. A SnpData or WbData that is
 dropped still lowers ``mem_rsp_ready`` for its cycle, because the check comes
 too late for that ready.
 
+.. list-table:: Home timing after each change (``make synth``, slow corner, 1,667 ps)
+   :header-rows: 1
+
+   * - Change
+     - Worst slack (ps)
+     - Total negative slack (ps)
+     - Cells
+   * - none, the starting point
+     - -185.3
+     - -41,056.4
+     - 64,886
+   * - early memory read
+     - -75.0
+     - -13,728.0
+     - 64,394
+   * - search result stage, writeback lines from the table's stage
+     - -75.6
+     - -5,769.0
+     - 63,522
+   * - snoop list cleared by the one-hot grant, late-requester pick
+     - -220.2
+     - -78,193.3
+     - 63,828
+
+After the early read the worst path ran from the search through the bypass
+result into the snoop lists, and after the result stage from the snoop lists
+through the snoop pick and its index back into the lists. In the last run
+the worst path came from the link's local read queue through the requester
+and the loopback into the read arrival pick and the tracker fields it
+enabled, at -220.2 ps. The same run moved ``aeg_lnk`` from -3.0 ps to -169.9
+ps with no change to it, so figures that cross units vary by that much from
+run to run. The tracker fields are now written from the arrival stage.
+
 Snoop responder and back-invalidation (aeg_snp, aeg_biv)
 --------------------------------------------------------
 
