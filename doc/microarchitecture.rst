@@ -345,6 +345,10 @@ too late for that ready.
      - -220.2
      - -78,193.3
      - 63,828
+   * - read tracker fields from the arrival stage
+     - -66.1
+     - -6,773.4
+     - 64,006
 
 After the early read the worst path ran from the search through the bypass
 result into the snoop lists, and after the result stage from the snoop lists
@@ -353,7 +357,11 @@ the worst path came from the link's local read queue through the requester
 and the loopback into the read arrival pick and the tracker fields it
 enabled, at -220.2 ps. The same run moved ``aeg_lnk`` from -3.0 ps to -169.9
 ps with no change to it, so figures that cross units vary by that much from
-run to run. The tracker fields are now written from the arrival stage.
+run to run. The read tracker fields are now written from the arrival stage.
+The home still misses the clock by 66.1 ps, on the same kind of path for
+writebacks: from the link's transmit read queue through the requester and
+the loopback into the writeback arrival pick and the requester and socket
+fields of the writeback trackers, which are still written at arrival.
 
 Snoop responder and back-invalidation (aeg_snp, aeg_biv)
 --------------------------------------------------------
