@@ -390,6 +390,21 @@ round-robin merge with one register.
        registered credit state
      - 9.7
      - 93,427
+   * - Local request queues of four entries, room from the count after the
+       home's take
+     - -18.9
+     - 99,548
+   * - Local request queues of five entries, room registered before the
+       home's take, one-hot pointers (seeds 0 and 1)
+     - -94.4 and 32.4
+     - 99,853 and 99,658
+
+The last row misses at seed 0 on the path that crosses four units: the
+transmit room of a remote home into the requester's request pick, the
+bypass of the local queue into the home, and the home's ready, which depends
+on that valid, back into the count of a receive read queue. The home's ready
+arrives at 1,440 ps there, and the count still takes six gates after it. The
+same path ends at -212.1 ps in the home's read trackers in that run.
 
 Configuration (aeg_cfg)
 -----------------------
