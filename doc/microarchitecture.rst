@@ -530,6 +530,16 @@ missing.
      - 17.88
      - 0
      - 0
+   * - ``aeg_rse``
+     - 5,208
+     - 535.2
+     - 0.687
+     - 238.66
+     - 0.00
+     - 672.68
+     - 0.00
+     - 0
+     - 0
    * - ``aeg_biv``
      - 17,789
      - 2,310.7
