@@ -540,6 +540,16 @@ missing.
      - 0.00
      - 0
      - 0
+   * - ``aeg_snp``
+     - 42,512
+     - 6,747.8
+     - 0.511
+     - 137.00
+     - 56.67
+     - 629.75
+     - 12.85
+     - 0
+     - 0
    * - ``aeg_biv``
      - 17,789
      - 2,310.7
@@ -551,4 +561,5 @@ missing.
      - 0
      - 0
 
-Cell counts include tap and tie cells and exclude fillers.
+Cell counts include tap and tie cells and the macros, and exclude fillers.
+The area of ``aeg_snp`` includes its eight ``fakeregfile_64x64``.
