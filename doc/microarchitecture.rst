@@ -594,6 +594,21 @@ round-robin merge with one register.
        registered credit state
      - 9.7
      - 93,427
+   * - Local request queues of four entries, room from the count after the
+       home's take
+     - -18.9
+     - 99,548
+   * - Local request queues of five entries, room registered before the
+       home's take, one-hot pointers (seeds 0 and 1)
+     - -94.4 and 32.4
+     - 99,853 and 99,658
+
+The last row misses at seed 0 on the path that crosses four units: the
+transmit room of a remote home into the requester's request pick, the
+bypass of the local queue into the home, and the home's ready, which depends
+on that valid, back into the count of a receive read queue. The home's ready
+arrives at 1,440 ps there, and the count still takes six gates after it. The
+same path ends at -212.1 ps in the home's read trackers in that run.
 
 Configuration (aeg_cfg)
 -----------------------
@@ -719,6 +734,26 @@ missing.
      - 17.88
      - 0
      - 0
+   * - ``aeg_rse``
+     - 5,208
+     - 535.2
+     - 0.687
+     - 238.66
+     - 0.00
+     - 672.68
+     - 0.00
+     - 0
+     - 0
+   * - ``aeg_snp``
+     - 42,512
+     - 6,747.8
+     - 0.511
+     - 137.00
+     - 56.67
+     - 629.75
+     - 12.85
+     - 0
+     - 0
    * - ``aeg_biv``
      - 17,789
      - 2,310.7
@@ -730,4 +765,5 @@ missing.
      - 0
      - 0
 
-Cell counts include tap and tie cells and exclude fillers.
+Cell counts include tap and tie cells and the macros, and exclude fillers.
+The area of ``aeg_snp`` includes its eight ``fakeregfile_64x64``.
