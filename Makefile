@@ -15,7 +15,7 @@ SIM_SCRIPT := $(SIM_TEAM)
 endif
 TESTS ?= dv/tests/tests.txt
 
-.PHONY: all ci lint test elab mutants mutant_proofs planted model latency throughput snoop_ratio mode_stop clean synth
+.PHONY: all ci lint test elab mutants mutant_proofs planted model latency throughput snoop_ratio mode_stop clean synth gates xreset equiv
 
 all: ci
 
@@ -87,3 +87,25 @@ clean:
 # full-size synthesis and timing, outside ci
 synth:
 	$(SYNTH_CMD)
+
+# sign-off checks of the synthesized netlist, outside ci
+NETLIST ?= $(BUILD)/synth/aeg_top.v
+
+# top-level random test on the netlist, from unknown values
+gates:
+	$(GATES_CMD) $(NETLIST)
+
+# every control output known once reset is released, from unknown values
+xreset:
+	$(XRESET_CMD) $(NETLIST)
+
+# one unit of the netlist against its rtl: make equiv UNIT=aeg_cfg
+# STAGES=1 synthesizes the unit alone first, for stages that guide the proof
+equiv:
+	@[ -n "$(UNIT)" ] || { echo "equiv: give UNIT, such as UNIT=aeg_cfg"; exit 1; }
+ifeq ($(STAGES),1)
+	$(EQUIV_STAGES_CMD) $(UNIT)
+	$(EQUIV_CMD) $(NETLIST) $(UNIT) $(BUILD)/synth_unit/$(UNIT)/stages
+else
+	$(EQUIV_CMD) $(NETLIST) $(UNIT)
+endif
