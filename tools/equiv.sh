@@ -33,14 +33,6 @@ for macro in fakeram7_256x256 fakeregfile_128x64 fakeregfile_64x64; do
   macros+=("$lib_dir/$macro.lib")
 done
 
-# the unit's own module of the netlist
-awk -v unit="$unit" '
-  $1 == "module" && ($2 == unit || index($2, unit "(") == 1) { keep = 1 }
-  keep { print }
-  keep && $1 == "endmodule" { exit }
-' "$netlist" > in/net.v
-grep -q "^module $unit\b" in/net.v || { echo "equiv: no module $unit in $netlist" >&2; exit 1; }
-
 # reference from the rtl
 sources=()
 while read -r file; do
@@ -49,17 +41,33 @@ while read -r file; do
 done < "$root/rtl/aeg.f"
 lib_args=()
 for lib in "${macros[@]}"; do lib_args+=(--lib "$lib"); done
-gatesyn ref --top "$unit" -I"$root/rtl/include" "${lib_args[@]}" -o in/ref.v \
-  --findings in/ref.findings "${sources[@]}" > ref.log 2>&1 || {
-  cat ref.log
-  echo "equiv: $unit: no reference" >&2
-  exit 1
+reference() {
+  gatesyn ref --top "$unit" -I"$root/rtl/include" "${lib_args[@]}" "$@" -o in/ref.v \
+    --findings in/ref.findings "${sources[@]}" > ref.log 2>&1 || {
+    cat ref.log
+    echo "equiv: $unit: no reference" >&2
+    exit 1
+  }
+  if grep -q '^stop ' in/ref.findings; then
+    grep '^stop ' in/ref.findings
+    echo "equiv: $unit: no reference" >&2
+    exit 1
+  fi
 }
-if grep -q '^stop ' in/ref.findings; then
-  grep '^stop ' in/ref.findings
-  echo "equiv: $unit: no reference" >&2
-  exit 1
+reference
+
+# the unit's own module of the netlist, with the ports that synthesis added or dropped resolved
+python3 "$root/syn/unit_netlist.py" "$netlist" "$unit" in/net.v in/ref.v 2>&1 | tee ports.log
+[ "${PIPESTATUS[0]}" -eq 0 ] || { echo "equiv: $unit: not separable from the netlist" >&2; exit 1; }
+
+# outputs that synthesis dropped, because nothing reads them or the top drives their constant
+if [ -s in/net.v.removed ]; then
+  removed=()
+  while read -r bit; do removed+=(--remove-port "$bit"); done < in/net.v.removed
+  mv in/net.v.removed removed_ports.txt
+  reference "${removed[@]}"
 fi
+rm -f in/net.v.removed
 
 # x in the rtl lets the netlist take any value there, as synthesis may
 golden_x=free
@@ -84,7 +92,10 @@ quote() {
   echo "mode: replace"
   echo "golden_x: $golden_x"
   echo "coarse_cells: true"
-  echo "clock: ['clk']"
+  # aeg_rse holds no registers and has no clock
+  if grep -q -E '^\s*input\s+clk\s*;' in/ref.v; then
+    echo "clock: ['clk']"
+  fi
   echo "budget_wall_s: $budget"
   echo "threads: $threads"
   echo "report_json: 'report.json'"
