@@ -1191,6 +1191,91 @@ every SnpShared, so presence bits match the lines it holds. The steps are:
 #. Socket 1 leaves. Its flush sweep adds one sweep, one victim for each
    region and one BackInv for each line that its LLC holds.
 
+Netlist sign-off
+----------------
+
+Three checks run on the synthesized netlist outside CI. Each takes the
+netlist that ``make synth`` writes, with one module for each unit, or another
+netlist given as ``NETLIST=``, so a routed netlist can be checked the same way.
+A check that cannot run fails, as does a time-out or a proof left undecided.
+
+.. list-table:: Sign-off targets
+   :header-rows: 1
+
+   * - Target
+     - Check
+     - Passes when
+   * - ``make gates``
+     - A top-level test on the netlist, from unknown values, with the cell
+       models of the platform and timing checks off
+     - the test prints its ``PASS`` line and the simulator exits 0
+   * - ``make xreset``
+     - Reset of the netlist from unknown values
+     - every control output is known in each of the 400 cycles after reset
+   * - ``make equiv UNIT=<unit>``
+     - Equivalence of one unit of the netlist with its RTL
+     - the equivalence checker ends with a proof
+
+Gate-level test
+~~~~~~~~~~~~~~~
+
+The netlist takes the place of the RTL in ``tb_top``, beside the macro
+simulation models and the standard-cell models of the platform, which are
+read where they lie. No register is given a start value. The test is
+``random_2s`` with seed 1 and 200 reads per socket (``GATES_TEST``,
+``GATES_SEED`` and ``GATES_REQS`` change them), so every check of the random
+test runs, the data checks against the reference model included.
+
+The bound checkers of the RTL are left out, because they bind to module
+internals that the netlist does not have. The bench's own monitors of
+serializations and requests, and its reads of the filter rows and the
+back-invalidation slots, also look into unit internals. The gate run
+therefore places a copy of the RTL with renamed modules beside the netlist
+in each bridge. The copy is driven by the same inputs, its outputs drive
+nothing, and the monitors and reads go to it. Every cycle after reset, each
+valid and ready of every channel, ``irq``, ``pready`` and ``pslverr`` of the
+netlist must equal those of the copy, and any difference is an error. The
+payloads at the ports are judged by the test against the reference model.
+The bench copies and the wrapper are written into the build folder by
+``dv/gate/bench.py`` for each run, so they follow the RTL.
+
+Reset from unknown values
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A bench of its own instantiates the netlist of ``aeg_top``. The straps are
+set, every input valid is low and every input ready is high, and all payload
+inputs stay unknown. Reset is asserted one cycle after the start and held
+for 8 cycles. The bench prints the outputs that it checks: every output whose
+name ends in ``_valid`` or ``_ready``, together with ``irq``, ``pready`` and
+``pslverr``. It fails if any of these is unknown in the 400 cycles after
+reset, which covers the filter walk, and also if none is unknown ahead of
+reset, because the run would then not have started from unknown values.
+
+Equivalence
+~~~~~~~~~~~
+
+Each unit is proved on its own. The reference is written from the RTL of the
+unit, and the candidate is the unit's module cut from the netlist. The RAM
+macros are compared at their pins. Registers are paired by behaviour rather
+than by name, and the proof shows that every power-up state of the netlist
+acts as some power-up state of the RTL. Where the RTL leaves a value unknown,
+the netlist may take any value there. ``EQUIV_BUDGET_S`` sets the time limit
+(3,600 s by default), and two threads are used.
+
+Synthesis may give a kept module ports that the RTL does not have and drop
+others. An added input that the top ties to a constant becomes that constant
+inside the module, and an added output is dropped. An added input that
+carries logic of another unit cannot be resolved, so that unit fails as not
+separable. Output bits that synthesis dropped are taken off the reference,
+and dropped input bits are left free. An input that synthesis found constant
+through another unit is then free in the proof, and the proof can fail
+although the netlist is correct in place.
+
+``make equiv UNIT=<unit> STAGES=1`` first synthesizes the unit alone with
+the same cells and rules and uses its inner stages to guide the proof. That
+netlist keeps the ports of the RTL, and ``NETLIST=`` can name it to prove
+the synthesis of the unit alone.
+
 Cover points
 ------------
 

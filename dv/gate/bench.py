@@ -95,7 +95,9 @@ def shadow(root, out):
     (out / "aeg_top_gate.sv").write_text("\n".join(lines) + "\n")
 
     # bench copies: monitors bind to the shadow, filter and slot reads go through it
-    tb_files = []
+    tb_files = ["+incdir+" + str(out)]
+    for header_file in sorted((root / "dv/tb").glob("*.svh")):
+        (out / header_file.name).write_text(header_file.read_text().replace(".u_bridge.", ".u_bridge.u_rtl."))
     for entry in list_files(root, "dv/tb/tb.f"):
         if entry.startswith("+incdir+"):
             tb_files.append("+incdir+" + str(root / entry[len("+incdir+"):]))
@@ -105,7 +107,7 @@ def shadow(root, out):
         if name == "aeg_tb_bind.sv":
             text = re.sub(r"^bind aeg_(hom|rqt)\b", r"bind shadow_aeg_\1", text, flags=re.M)
         elif name == "tb_top.sv":
-            text = text.replace(".u_bridge.u_", ".u_bridge.u_rtl.u_")
+            text = text.replace(".u_bridge.", ".u_bridge.u_rtl.")
         else:
             tb_files.append(str(root / entry))
             continue
@@ -149,11 +151,17 @@ def xreset(root, out):
     lines.append("  end")
     lines.append("")
     lines.append("  int unknown = 0;")
+    lines.append("  int unknown_before = 0;")
     lines.append("  int cycles = 0;")
     lines.append("")
     lines.append("  initial begin")
     lines.append(f"    $display(\"xreset: checking {len(controls)} outputs: {' '.join(controls)}\");")
-    lines.append("    #1 rst_n = 1'b0;")
+    lines.append("    // outputs that are already known ahead of reset mean the run did not start from x")
+    lines.append("    @(negedge clk);")
+    for name in controls:
+        lines.append(f"    if ($isunknown({name})) unknown_before++;")
+    lines.append("    $display(\"xreset: %0d outputs unknown ahead of reset\", unknown_before);")
+    lines.append("    rst_n = 1'b0;")
     lines.append("    repeat (8) @(posedge clk);")
     lines.append("    #1 rst_n = 1'b1;")
     lines.append("    repeat (400) begin")
@@ -166,7 +174,8 @@ def xreset(root, out):
                      f"{name}, cycles);")
         lines.append("      end")
     lines.append("    end")
-    lines.append("    if (unknown == 0) $display(\"PASS xreset outputs=%0d cycles=%0d\", "
+    lines.append("    if (unknown_before == 0) $error(\"FAIL xreset every output known ahead of reset\");")
+    lines.append("    else if (unknown == 0) $display(\"PASS xreset outputs=%0d cycles=%0d\", "
                  f"{len(controls)}, cycles);")
     lines.append("    else $error(\"FAIL xreset unknown=%0d cycles=%0d\", unknown, cycles);")
     lines.append("    $finish;")
