@@ -13,9 +13,10 @@ limit=${GATES_TIMEOUT_S:-5400}
 command -v poppy > /dev/null || { echo "gates: poppy not found" >&2; exit 1; }
 [ -s "$netlist" ] || { echo "gates: no netlist $netlist, run make synth first" >&2; exit 1; }
 
+# the compiled image in cache/ is kept between runs
 out=$build/gates
-rm -rf "$out"
 mkdir -p "$out"
+find "$out" -mindepth 1 -maxdepth 1 ! -name cache -exec rm -rf {} +
 
 # the netlist top gives way to a wrapper of the same name that adds the rtl shadow
 sed 's/^module aeg_top\b/module aeg_gate_top/' "$netlist" > "$out/aeg_top_net.v"
