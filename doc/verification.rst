@@ -1266,10 +1266,13 @@ Synthesis may give a kept module ports that the RTL does not have and drop
 others. An added input that the top ties to a constant becomes that constant
 inside the module, and an added output is dropped. An added input that
 carries logic of another unit cannot be resolved, so that unit fails as not
-separable. Output bits that synthesis dropped are taken off the reference,
-and dropped input bits are left free. An input that synthesis found constant
-through another unit is then free in the proof, and the proof can fail
-although the netlist is correct in place.
+separable. Output ports that synthesis dropped are taken off the reference,
+and dropped input bits are left free. Where only some bits of an output port
+were dropped, the equivalence checker refuses the netlist. An input that
+synthesis found constant through another unit is free in the proof, so the
+proof can fail although the netlist is correct in place. Units of the full
+netlist are therefore proved only once synthesis keeps the RTL ports of
+every unit.
 
 ``make equiv UNIT=<unit> STAGES=1`` first synthesizes the unit alone with
 the same cells and rules and uses its inner stages to guide the proof. That
