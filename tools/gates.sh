@@ -31,7 +31,8 @@ for file in "$cells"/asap7sc7p5t_*_RVT_*.v "$cells"/empty.v; do models+=(-v "$fi
 cd "$root"
 start=$(date +%s)
 rc=0
-timeout "$limit" poppy sim --cache "$out/cache" -nospecify -Irtl/include \
+# one thread each for the build and the run, to keep memory down on a shared machine
+timeout "$limit" poppy sim --cache "$out/cache" --threads 1 --build-threads 1 -nospecify -Irtl/include \
   -f rtl/macros.f "${models[@]}" "$out/aeg_top_net.v" -f "$out/shadow.f" "$out/aeg_top_gate.sv" \
   -f "$out/tb.f" --top tb_top --seed "$seed" +test="$test" +seed="$seed" +reqs="$reqs" \
   > "$out/sim.log" 2>&1 || rc=$?
