@@ -1279,6 +1279,67 @@ the same cells and rules and uses its inner stages to guide the proof. That
 netlist keeps the ports of the RTL, and ``NETLIST=`` can name it to prove
 the synthesis of the unit alone.
 
+Results
+~~~~~~~
+
+The figures below are for the netlist of ``make synth`` at two threads and
+were taken on a shared 8-core machine.
+
+``make gates`` passed ``random_2s`` with seed 1 and 200 reads per socket in
+331 s, the build included. The run lasted 3,697 cycles and checked 400 fills,
+408 snoop sets, 199 inclusion points and 154 memory lines, with 8 replays and
+27 back-invalidations. With 20 reads per socket the run ended after 2,410
+cycles with no data error but failed, because no replay and no
+back-invalidation happened. ``make xreset`` passed in 20 s. Eleven of the
+twelve outputs were unknown ahead of reset, and ``pready``, which the
+netlist ties high, was known.
+
+No unit of the full netlist has been proved. ``aeg_cfg`` and ``aeg_hom`` can
+be cut out, since their only added input is tied high. ``aeg_cfg`` differs
+at 111 outputs because 123 of its input bits went in synthesis and are free
+in the proof, and ``aeg_hom`` is refused because part of ``hom_snp_msg``
+went. The other units have added inputs that carry logic of other units.
+
+.. list-table:: Equivalence by unit
+   :header-rows: 1
+
+   * - Unit
+     - Added inputs from other units
+     - Full netlist
+     - Unit synthesized alone
+   * - ``aeg_cfg``
+     - 0
+     - not equivalent, 29 s
+     - equivalent, 15 s
+   * - ``aeg_rse``
+     - 8
+     - not separable
+     - equivalent, 21 s
+   * - ``aeg_snp``
+     - 5
+     - not separable
+     - equivalent, 355 s (335 s with stages)
+   * - ``aeg_biv``
+     - 7
+     - not separable
+     - equivalent, 98 s
+   * - ``aeg_hom``
+     - 0
+     - netlist refused
+     - not run
+   * - ``aeg_rfa``
+     - 1
+     - not separable
+     - not run
+   * - ``aeg_lnk``
+     - 26
+     - not separable
+     - not run
+   * - ``aeg_rqt``
+     - 160
+     - not separable
+     - not run
+
 Cover points
 ------------
 
