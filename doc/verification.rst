@@ -1296,9 +1296,8 @@ netlist ties high, was known.
 
 No unit of the full netlist has been proved. ``aeg_cfg`` and ``aeg_hom`` can
 be cut out, since their only added input is tied high. ``aeg_cfg`` differs
-at 111 outputs because 123 of its input bits went in synthesis and are free
-in the proof, and ``aeg_hom`` is refused because part of ``hom_snp_msg``
-went. The other units have added inputs that carry logic of other units.
+at 111 outputs with the 123 input bits that synthesis dropped left free, and
+``aeg_hom`` is refused because part of ``hom_snp_msg`` went. The other units have added inputs that carry logic of other units.
 
 .. list-table:: Equivalence by unit
    :header-rows: 1
