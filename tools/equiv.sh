@@ -57,8 +57,10 @@ reference() {
 reference
 
 # the unit's own module of the netlist, with the ports that synthesis added or dropped resolved
-python3 "$root/syn/unit_netlist.py" "$netlist" "$unit" in/net.v in/ref.v 2>&1 | tee ports.log
-[ "${PIPESTATUS[0]}" -eq 0 ] || { echo "equiv: $unit: not separable from the netlist" >&2; exit 1; }
+cut=0
+python3 "$root/syn/unit_netlist.py" "$netlist" "$unit" in/net.v in/ref.v > ports.log 2>&1 || cut=$?
+cat ports.log
+[ "$cut" -eq 0 ] || { echo "equiv: $unit: not separable from the netlist" >&2; exit 1; }
 
 # outputs that synthesis dropped, because nothing reads them or the top drives their constant
 if [ -s in/net.v.removed ]; then
