@@ -1325,15 +1325,15 @@ at 111 outputs with the 123 input bits that synthesis dropped left free, and
    * - ``aeg_hom``
      - 0
      - netlist refused
-     - not run
+     - equivalent, 90 s
    * - ``aeg_rfa``
      - 1
      - not separable
-     - not run
+     - equivalent, 246 s
    * - ``aeg_lnk``
      - 26
      - not separable
-     - not run
+     - equivalent, 187 s
    * - ``aeg_rqt``
      - 160
      - not separable
