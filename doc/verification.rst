@@ -1286,10 +1286,10 @@ The figures below are for the netlist of ``make synth`` at two threads and
 were taken on a shared 8-core machine.
 
 ``make gates`` passed ``random_2s`` with seed 1 and 200 reads per socket in
-331 s, the build included. The run lasted 3,697 cycles and checked 400 fills,
+331 s, with the compiled image of an earlier run. The run lasted 3,697 cycles and checked 400 fills,
 408 snoop sets, 199 inclusion points and 154 memory lines, with 8 replays and
 27 back-invalidations. With 20 reads per socket the run ended after 2,410
-cycles with no data error but failed, because no replay and no
+cycles, 69 s with the build, with no data error but failed, because no replay and no
 back-invalidation happened. ``make xreset`` passed in 20 s. Eleven of the
 twelve outputs were unknown ahead of reset, and ``pready``, which the
 netlist ties high, was known.
