@@ -15,7 +15,7 @@ SIM_SCRIPT := $(SIM_TEAM)
 endif
 TESTS ?= dv/tests/tests.txt
 
-.PHONY: all ci lint test elab coverage formal formal_faults mutants mutant_proofs planted model latency throughput snoop_ratio mode_stop clean synth pnr
+.PHONY: all ci lint test elab coverage formal formal_faults mutants mutant_proofs planted model latency throughput snoop_ratio mode_stop clean synth pnr gates xreset equiv
 
 all: ci
 
@@ -103,3 +103,25 @@ synth:
 # place and route of single units at both corners, outside ci: make pnr UNITS="aeg_cfg aeg_snp"
 pnr:
 	UNITS="$(UNITS)" $(PNR_CMD)
+
+# sign-off checks of the synthesized netlist, outside ci
+NETLIST ?= $(BUILD)/synth/aeg_top.v
+
+# top-level random test on the netlist, from unknown values
+gates:
+	$(GATES_CMD) $(NETLIST)
+
+# every control output known once reset is released, from unknown values
+xreset:
+	$(XRESET_CMD) $(NETLIST)
+
+# one unit of the netlist against its rtl: make equiv UNIT=aeg_cfg
+# STAGES=1 synthesizes the unit alone first, for stages that guide the proof
+equiv:
+	@[ -n "$(UNIT)" ] || { echo "equiv: give UNIT, such as UNIT=aeg_cfg"; exit 1; }
+ifeq ($(STAGES),1)
+	$(EQUIV_STAGES_CMD) $(UNIT)
+	$(EQUIV_CMD) $(NETLIST) $(UNIT) $(BUILD)/synth_unit/$(UNIT)/stages
+else
+	$(EQUIV_CMD) $(NETLIST) $(UNIT)
+endif
