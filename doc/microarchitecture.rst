@@ -14,33 +14,46 @@ allocates trackers and keeps the reserves, ``aeg_rqt_ops`` drives the filter
 op channels, ``aeg_rqt_tx`` the requests, responses and fills, ``aeg_rqt_rx``
 takes completions and grants, ``aeg_rqt_wbs`` holds the back-invalidation
 outcome and the writeback search, and ``aeg_rqt_wake`` retires reads and
-sends wake events.
+sends wake events. Allocation is written last in each tracker, so the late
+acceptance is the final choice of every register it sets. A free tracker
+waits in its line state, where nothing changes the registers that allocation
+leaves alone.
 
 The pool keeps 8 trackers for ``llc_wb`` and 4 for back-invalidation as
 guaranteed minimums, counted against what each class already holds, so reads
-stop at 84 outstanding while no writeback is in flight. The free trackers
-offered to the three sources are registered, picked from the trackers that
-stay free after the cycle's acceptances. This is the same set that the
-registered room counts, so the picks are distinct whenever the sources may
-accept together.
+stop at 84 outstanding while no writeback is in flight. The trackers that
+stay free after a cycle's acceptances are registered, and the trackers
+offered to the three sources in the next cycle are picked from that register,
+so the acceptances reach no pick. This is the same set that the registered
+room counts, so the picks are distinct whenever the sources may accept
+together. The read pick is the second free tracker from the bottom, found by a
+prefix that counts to two beside the one of the writeback pick.
 
 Every pick over the trackers (lookups, re-entries, merges, requests,
 responses, fills and retirements) works on a candidate vector registered in
 the cycle before, less the tracker taken in that cycle. A tracker therefore
 bids one cycle after it enters a state, and the pick never waits for the
-next-state logic of the trackers.
+next-state logic of the trackers. The requester's round-robin picks
+(``aeg_rqt_pick``) move their priority past the grant with the prefix that
+found it, so the priority register does not wait for the one-hot result.
 
 Line order is kept by a 96 by 96 matrix (``aeg_rqt_dep``) of older trackers of
 the same line, written in the cycle after acceptance and cleared as trackers
 retire. A tracker enters the filter pipeline only when its row is empty. A new
 read bids on ``rqt_req_op`` in the cycle after acceptance and is cancelled in
-P1 when its row turns out not to be empty. Because a tracker looks up only
+P1 when its row turns out not to be empty. A new read or writeback takes the op
+register in its acceptance cycle unless a starved candidate holds it. The
+candidate pick comes from registers, and only its go bit depends on the
+acceptances. That bit reaches each tracker as the last choice of its next
+state. Because a tracker looks up only
 after every older tracker of its line has retired, at most one request per
 line is ever waiting to be sent, and the request side needs no ordering of
 its own.
 
 Requests wait in eight head registers, one for each home and class (read or
-writeback). A tracker bids for its head only while the head is free, and a
+writeback). A tracker bids for its head only while the head is free. The
+heads that stay busy into the next cycle are registered for each tracker, and
+in the cycle of the bid only the slot of the staged pick is compared. A
 head is offered on ``rqt_req`` only while its ``lnk_req_room`` bit is high,
 round-robin over the heads. A home without credits therefore holds one
 request in its head and never holds back the others. The picked tracker is
@@ -88,7 +101,9 @@ output register through a skid register, so the pick register moves only into
 an empty skid register and the link's ready stays off the picks. The data of
 both registers is steered by their valid bits and the link's ready alone. An
 entry loaded from the pick register starts with zero data, which the buffer
-read replaces in the next cycle.
+read replaces in the next cycle. Because the link's ready arrives late,
+trackers learn that their response was sent one cycle later, as they do for
+requests.
 
 A read retires at its merge result, or at the CompAck handshake when no merge
 is needed, and pulses ``rqt_wake_*`` in the next cycle. A parked read

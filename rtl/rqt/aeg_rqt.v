@@ -588,9 +588,9 @@ module aeg_rqt (
 
   // filter op channels
   wire [N-1:0] req_cand = in_line & ~trk_fresh & ~dep_any & ~is_bv;
-  wire [N-1:0] req_load;
-  wire spec_rd_load;
-  wire spec_wb_load;
+  wire [N-1:0] req_offer;
+  wire req_offer_go;
+  wire spec_offer;
   wire [N-1:0] rpl_load;
   wire rpl_fire;
   wire [ID_W-1:0] rpl_fire_id;
@@ -625,9 +625,9 @@ module aeg_rqt (
       .req_valid(rqt_req_op_valid),
       .req_ready(rfa_req_op_ready),
       .req_op(rqt_req_op),
-      .req_load(req_load),
-      .spec_rd_load(spec_rd_load),
-      .spec_wb_load(spec_wb_load),
+      .req_offer(req_offer),
+      .req_offer_go(req_offer_go),
+      .spec_offer(spec_offer),
       .req_fire(req_fire),
       .req_fire_id(req_fire_id),
       .rpl_cand(in_wake),
@@ -644,8 +644,6 @@ module aeg_rqt (
       .mrg_load(mrg_load)
   );
 
-  wire [N-1:0] offer_oh = req_load | (spec_rd_load ? alloc_rd : {N{1'b0}}) |
-      (spec_wb_load ? alloc_wb : {N{1'b0}});
   wire [N-1:0] req_fire_oh = req_fire ? decode(req_fire_id) : {N{1'b0}};
   wire [N-1:0] rpl_fire_oh = rpl_fire ? decode(rpl_fire_id) : {N{1'b0}};
 
@@ -794,7 +792,10 @@ module aeg_rqt (
           .cfg_epoch(cfg_epoch),
           .retire(retire_vec[i]),
           .dep_any(dep_any[i]),
-          .offer(offer_oh[i]),
+          .offer(req_offer[i]),
+          .offer_go(req_offer_go),
+          .new_rd_offer(spec_offer),
+          .new_wb_offer(spec_offer && !rd_acc),
           .req_fire(req_fire_oh[i]),
           .cancel(cancel_oh[i]),
           .rpl_load(rpl_load[i]),

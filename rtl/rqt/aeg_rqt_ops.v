@@ -31,9 +31,9 @@ module aeg_rqt_ops #(
     output wire req_valid,
     input wire req_ready,
     output wire [OP_W-1:0] req_op,
-    output wire [N-1:0] req_load,
-    output wire spec_rd_load,
-    output wire spec_wb_load,
+    output wire [N-1:0] req_offer,
+    output wire req_offer_go,
+    output wire spec_offer,
     output wire req_fire,
     output wire [ID_W-1:0] req_fire_id,
 
@@ -135,6 +135,7 @@ module aeg_rqt_ops #(
   localparam REC_ADDR = REC_SSET + SOCKS;
 
   // candidates are registered, less the one taken in the same cycle
+  wire [N-1:0] req_load;
   reg [N-1:0] req_ready_q;
   reg [N-1:0] rpl_ready_q;
   reg [N-1:0] mrg_ready_q;
@@ -164,11 +165,15 @@ module aeg_rqt_ops #(
   wire [ID_W-1:0] req_pick;
   wire [N-1:0] req_pick_oh;
 
-  wire pick_cand = req_free && req_any && (starve_q || (!spec_rd_valid && !spec_wb_valid));
-  wire pick_rd = req_free && spec_rd_valid && !pick_cand;
-  wire pick_wb = req_free && spec_wb_valid && !spec_rd_valid && !pick_cand;
+  // a new read or writeback takes the register unless a starved candidate holds it.
+  // the candidate pick comes from registers and goes only by the late acceptances.
+  wire pick_go = starve_q || (!spec_rd_valid && !spec_wb_valid);
+  wire pick_cand = req_free && req_any && pick_go;
+  wire spec_free = req_free && !(req_any && starve_q);
+  wire pick_rd = spec_rd_valid && spec_free;
+  wire pick_wb = spec_wb_valid && !spec_rd_valid && spec_free;
 
-  aeg_rr_pick #(
+  aeg_rqt_pick #(
       .N(N),
       .W(ID_W)
   ) u_req_rr (
@@ -237,8 +242,9 @@ module aeg_rqt_ops #(
   assign req_valid = req_valid_q;
   assign req_op = req_op_q;
   assign req_load = pick_cand ? req_pick_oh : {N{1'b0}};
-  assign spec_rd_load = pick_rd;
-  assign spec_wb_load = pick_wb;
+  assign req_offer = req_free ? req_pick_oh : {N{1'b0}};
+  assign req_offer_go = pick_go;
+  assign spec_offer = spec_free;
   assign req_fire = req_take;
   assign req_fire_id = req_id_q;
 
@@ -253,7 +259,7 @@ module aeg_rqt_ops #(
   wire [ID_W-1:0] rpl_pick;
   wire [N-1:0] rpl_pick_oh;
 
-  aeg_rr_pick #(
+  aeg_rqt_pick #(
       .N(N),
       .W(ID_W)
   ) u_rpl_rr (
@@ -308,7 +314,7 @@ module aeg_rqt_ops #(
   wire [ID_W-1:0] mrg_pick;
   wire [N-1:0] mrg_pick_oh;
 
-  aeg_rr_pick #(
+  aeg_rqt_pick #(
       .N(N),
       .W(ID_W)
   ) u_mrg_rr (

@@ -61,9 +61,6 @@ module aeg_rqt_pool #(
   localparam [CNT_W-1:0] BV_KEEP = BV_RSV;
   localparam [CNT_W-1:0] ONE = 1;
   localparam [CNT_W-1:0] ZERO = 0;
-  localparam [N-1:0] FIRST = {{(N - 1) {1'b0}}, 1'b1};
-  localparam [N-1:0] SECOND = {{(N - 2) {1'b0}}, 2'b10};
-  localparam [N-1:0] LAST = {1'b1, {(N - 1) {1'b0}}};
 
   `include "aeg_onehot.vh"
 
@@ -74,6 +71,24 @@ module aeg_rqt_pool #(
       for (k = 0; k < N; k = k + 1) begin
         reverse[k] = vec[N-1-k];
       end
+    end
+  endfunction
+
+  // second lowest set bit. one prefix counts to two beside the or, so the read pick
+  // does not wait for the writeback pick.
+  function [N-1:0] second;
+    input [N-1:0] vec;
+    integer d;
+    reg [N-1:0] one;
+    reg [N-1:0] two;
+    begin
+      one = vec;
+      two = {N{1'b0}};
+      for (d = 1; d < N; d = d + d) begin
+        two = two | (two << d) | (one & (one << d));
+        one = one | (one << d);
+      end
+      second = vec & (one << 1) & ~(two << 1);
     end
   endfunction
 
@@ -165,33 +180,30 @@ module aeg_rqt_pool #(
   end
 
   // free tracker picks, distinct whenever their sources may accept together.
-  // they are registered from the trackers free after this cycle's acceptances,
-  // the same set that the registered room counts.
-  reg  [N-1:0] wb_pick_q;
-  reg  [N-1:0] rd_pick_q;
-  reg  [N-1:0] bv_pick_q;
+  // they come from the trackers free after the last cycle's acceptances, the same
+  // set that the registered room counts. that set is registered and the picks are
+  // made from it, so the acceptances reach only the register.
+  reg [N-1:0] free_q;
   wire [N-1:0] free_next = ~trk_vld & ~alloc_rd & ~alloc_wb & ~alloc_bv;
-  wire [N-1:0] wb_next = lowest(free_next);
+  wire [N-1:0] wb_pick = lowest(free_q);
+  wire [N-1:0] rd_pick = second(free_q);
+  wire [N-1:0] bv_pick = reverse(lowest(reverse(free_q)));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wb_pick_q <= FIRST;
-      rd_pick_q <= SECOND;
-      bv_pick_q <= LAST;
+      free_q <= {N{1'b1}};
     end else begin
-      wb_pick_q <= wb_next;
-      rd_pick_q <= lowest(free_next & ~wb_next);
-      bv_pick_q <= reverse(lowest(reverse(free_next)));
+      free_q <= free_next;
     end
   end
 
-  assign wb_id = encode(wb_pick_q);
-  assign rd_id = encode(rd_pick_q);
-  assign bv_id = encode(bv_pick_q);
+  assign wb_id = encode(wb_pick);
+  assign rd_id = encode(rd_pick);
+  assign bv_id = encode(bv_pick);
 
-  assign alloc_rd = rd_acc ? rd_pick_q : {N{1'b0}};
-  assign alloc_wb = wb_acc ? wb_pick_q : {N{1'b0}};
-  assign alloc_bv = bv_acc ? bv_pick_q : {N{1'b0}};
+  assign alloc_rd = rd_acc ? rd_pick : {N{1'b0}};
+  assign alloc_wb = wb_acc ? wb_pick : {N{1'b0}};
+  assign alloc_bv = bv_acc ? bv_pick : {N{1'b0}};
 
   // new trackers for the line search
   always @(posedge clk or negedge rst_n) begin

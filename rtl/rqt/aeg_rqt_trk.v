@@ -25,6 +25,9 @@ module aeg_rqt_trk #(
     // lookup
     input wire dep_any,
     input wire offer,
+    input wire offer_go,
+    input wire new_rd_offer,
+    input wire new_wb_offer,
     input wire req_fire,
     input wire cancel,
     input wire rpl_load,
@@ -158,6 +161,8 @@ module aeg_rqt_trk #(
   // snoops that passed the merge record may have lost their sharer bit
   wire [SOCKS-1:0] late_socks = late_q & sset_q & ~mpres_q;
 
+  wire line_offer = (st_q == ST_LINE) && offer && offer_go;
+
   wire wake = slot_freed || (tick && age_q) || (!park_slot_q && wake_hit);
 
   always @(posedge clk or negedge rst_n) begin
@@ -187,26 +192,6 @@ module aeg_rqt_trk #(
       rshr_q <= NO_SOCKS;
       hid_q <= {HID_W{1'b0}};
       gst_q <= 2'd0;
-    end else if (alloc) begin
-      vld_q <= 1'b1;
-      st_q <= alloc_bv ? ST_BIVW : (offer ? ST_OFFER : ST_LINE);
-      kind_q <= alloc_rd ? KIND_RD : (alloc_wb ? KIND_WB : KIND_BV);
-      own_q <= alloc_rd ? req_own : (alloc_wb && wb_dirty);
-      fresh_q <= 1'b1;
-      looked_q <= 1'b0;
-      fix_q <= 1'b0;
-      replay_q <= 1'b0;
-      given_q <= 1'b0;
-      dirty_q <= alloc_wb && wb_dirty;
-      dok_q <= dok_set;
-      mark_q <= 1'b0;
-      epoch_q <= cfg_epoch;
-      learn_q <= 1'b0;
-      obs_q <= NO_SOCKS;
-      late_q <= NO_SOCKS;
-      replay_next_q <= 1'b0;
-      park_slot_q <= 1'b0;
-      age_q <= 1'b0;
     end else begin
       fresh_q <= 1'b0;
       obs_q   <= obs_next;
@@ -229,9 +214,7 @@ module aeg_rqt_trk #(
 
       case (st_q)
         ST_LINE: begin
-          if (offer) begin
-            st_q <= ST_OFFER;
-          end else if ((kind_q == KIND_BV) && !fresh_q && !dep_any && vld_q) begin
+          if ((kind_q == KIND_BV) && !fresh_q && !dep_any && vld_q) begin
             st_q <= ST_SEND;
           end
         end
@@ -356,6 +339,36 @@ module aeg_rqt_trk #(
         default: begin
         end
       endcase
+
+      // the pick's go bit is late, so the offer is the last choice of the next state
+      if (line_offer) begin
+        st_q <= ST_OFFER;
+      end
+
+      // a new tracker is written last, so the late acceptance is the final choice of
+      // every register it sets. a free tracker waits in ST_LINE, where nothing above
+      // changes the registers that allocation leaves alone.
+      if (alloc) begin
+        vld_q <= 1'b1;
+        st_q <= alloc_bv ? ST_BIVW : ((alloc_rd ? new_rd_offer : new_wb_offer) ? ST_OFFER : ST_LINE);
+        kind_q <= alloc_rd ? KIND_RD : (alloc_wb ? KIND_WB : KIND_BV);
+        own_q <= alloc_rd ? req_own : (alloc_wb && wb_dirty);
+        fresh_q <= 1'b1;
+        looked_q <= 1'b0;
+        fix_q <= 1'b0;
+        replay_q <= 1'b0;
+        given_q <= 1'b0;
+        dirty_q <= alloc_wb && wb_dirty;
+        dok_q <= dok_set;
+        mark_q <= 1'b0;
+        epoch_q <= cfg_epoch;
+        learn_q <= 1'b0;
+        obs_q <= NO_SOCKS;
+        late_q <= NO_SOCKS;
+        replay_next_q <= 1'b0;
+        park_slot_q <= 1'b0;
+        age_q <= 1'b0;
+      end
     end
   end
 

@@ -186,13 +186,16 @@ module aeg_rqt_tx #(
 
   wire [SLOTS-1:0] stage_oh = stage_valid_q ? ({{(SLOTS - 1) {1'b0}}, 1'b1} << stage_slot_q) :
       {SLOTS{1'b0}};
-  wire [SLOTS-1:0] slot_busy = head_valid_q | stage_oh;
 
-  // a tracker bids only while the head of its home and class is free
+  // a tracker bids only while the head of its home and class is free. the heads that
+  // stay busy into the next cycle are registered for each tracker, and only the slot
+  // of the staged pick is compared in the cycle of the bid.
+  reg [N-1:0] slot_open_q;
   wire [N-1:0] slot_free;
   generate
     for (i = 0; i < N; i = i + 1) begin : g_slot
-      assign slot_free[i] = !slot_busy[{trk_wb[i], trk_home[i*2+:2]}];
+      wire [SLOT_W-1:0] slot = {trk_wb[i], trk_home[i*2+:2]};
+      assign slot_free[i] = slot_open_q[i] && !(stage_valid_q && (slot == stage_slot_q));
     end
   endgenerate
 
@@ -200,7 +203,7 @@ module aeg_rqt_tx #(
   wire [ID_W-1:0] send_pick;
   wire [N-1:0] send_pick_oh;
 
-  aeg_rr_pick #(
+  aeg_rqt_pick #(
       .N(N),
       .W(ID_W)
   ) u_send_rr (
@@ -244,13 +247,10 @@ module aeg_rqt_tx #(
   wire [SLOTS-1:0] head_ok = head_valid_q & req_room;
   wire head_any;
   wire [SLOT_W-1:0] head_pick;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // the head is taken by its index
   wire [SLOTS-1:0] head_pick_oh;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire sel_head = !lock_valid_q && head_any;
 
-  aeg_rr_pick #(
+  aeg_rqt_pick #(
       .N(SLOTS),
       .W(SLOT_W)
   ) u_head_rr (
@@ -262,6 +262,24 @@ module aeg_rqt_tx #(
       .idx(head_pick),
       .onehot(head_pick_oh)
   );
+
+  // heads busy in the next cycle, apart from the slot staged in this one
+  wire [SLOTS-1:0] head_taken = sel_head ? head_pick_oh : {SLOTS{1'b0}};
+  wire [SLOTS-1:0] head_busy_next = (head_valid_q & ~head_taken) | stage_oh;
+  wire [N-1:0] slot_open_next;
+  generate
+    for (i = 0; i < N; i = i + 1) begin : g_open
+      assign slot_open_next[i] = !head_busy_next[{trk_wb[i], trk_home[i*2+:2]}];
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_open_q <= {N{1'b1}};
+    end else begin
+      slot_open_q <= slot_open_next;
+    end
+  end
 
   // a lookup result goes out at once when nothing waits before it
   wire [MSG_W-1:0] res_msg = msg_record(
@@ -382,7 +400,7 @@ module aeg_rqt_tx #(
   wire [N-1:0] rsp_reader = rsp_is_wbd & ~trk_given;
   wire [N-1:0] rsp_req = rsp_ready_q & ~(rsp_reader &{N{!rsp_port_ok}});
 
-  aeg_rr_pick #(
+  aeg_rqt_pick #(
       .N(N),
       .W(ID_W)
   ) u_rsp_rr (
@@ -511,8 +529,22 @@ module aeg_rqt_tx #(
   assign rsp_dst = rsp_dst_q;
   assign rsp_data = rsp_from_buf_q ? wb_rdata : rsp_data_q;
   assign rsp_load = rsp_pick_load ? rsp_pick_oh : {N{1'b0}};
-  assign rsp_fire = rsp_valid_q && rsp_ready;
-  assign rsp_fire_id = rsp_id_q;
+  // the link's ready comes late, so trackers learn of a sent response a cycle later
+  reg rsp_fire_q;
+  reg [ID_W-1:0] rsp_fire_id_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_fire_q <= 1'b0;
+      rsp_fire_id_q <= {ID_W{1'b0}};
+    end else begin
+      rsp_fire_q <= rsp_valid_q && rsp_ready;
+      rsp_fire_id_q <= rsp_id_q;
+    end
+  end
+
+  assign rsp_fire = rsp_fire_q;
+  assign rsp_fire_id = rsp_fire_id_q;
 
   // fills, a pick register ahead of the output register. the fill buffer is read
   // with the registered row when the pick moves on, and its line shows in the first
@@ -535,7 +567,7 @@ module aeg_rqt_tx #(
   wire [N-1:0] fill_pick_oh;
   wire fill_pick_load = fill_any && (!fpick_valid_q || fill_take);
 
-  aeg_rr_pick #(
+  aeg_rqt_pick #(
       .N(N),
       .W(ID_W)
   ) u_fill_rr (

@@ -40,7 +40,7 @@ module aeg_rqt_wake #(
     end
   end
 
-  aeg_rr_pick #(
+  aeg_rqt_pick #(
       .N(N),
       .W(ID_W)
   ) u_done_rr (
