@@ -26,7 +26,9 @@ was replaced by one request head per home and class, which removed its line.
 Rows 2 and 14 (the receive side's routing of home and requester messages) left
 the table when the receive side was rewritten to unpack one message per cycle,
 which removed their lines. Rows 33 to 35 were drawn to replace rows 2, 14 and
-16 (``draw.sh 3 20261220``). Row 24 (the request op channel
+16 (``draw.sh 3 20261220``). Row 19 (a new read tracker counts as looked up
+before its lookup) left the table when the requester's allocation was moved
+to the end of the tracker's register block, which rewrote its line. Row 24 (the request op channel
 leaving reset valid) survived until the requester's checker gained the rule
 that a lookup op is offered only for a tracker that waits for it, and
 ``top/latency`` now catches it. Row 18 (the ``llc_wb`` holding register never
