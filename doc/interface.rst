@@ -595,7 +595,7 @@ The requester writes the line, delivers the fill on ``llc_rsp``, sends CompAck
 to the home after the fill has been accepted, issues a probe merge into its
 filter when the completion can change the entry, and retires. The fill is
 offered four cycles after the CompData is taken at the earliest, and CompAck
-four cycles after the fill is accepted. The home keeps
+five cycles after the fill is accepted. The home keeps
 the line blocked until CompAck has arrived and any memory write of that line
 has been acknowledged.
 

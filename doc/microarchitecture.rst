@@ -33,7 +33,10 @@ Every pick over the trackers (lookups, re-entries, merges, requests,
 responses, fills and retirements) works on a candidate vector registered in
 the cycle before, less the tracker taken in that cycle. A tracker therefore
 bids one cycle after it enters a state, and the pick never waits for the
-next-state logic of the trackers. The requester's round-robin picks
+next-state logic of the trackers. Each wait state of a tracker follows the
+state in which it bids, so a taken bid steps the state by one, and that step
+is the last choice of the next state after allocation. The requester's
+round-robin picks
 (``aeg_rqt_pick``) move their priority past the grant with the prefix that
 found it, so the priority register does not wait for the one-hot result.
 
@@ -89,12 +92,16 @@ comes out of a 96-tracker pick in the same cycle. The line shows on the read
 port in the first cycle of the output register. The pick register adds one
 cycle from a tracker's bid to its fill on ``llc_rsp`` and to its CompAck or
 WbData on ``rqt_rsp``, and the local miss path does not pass through it.
+Because the LLC's ready arrives late, a fill picked while the pick register is
+held waits in a skid register, and the fill pick waits only for an empty skid
+register. Trackers learn that their fill was accepted one cycle later.
 
 A WbData that needs the buffer is admitted at its pick only while the port is
 offered to responses, and it reads when its pick register moves on, before
 any search answer in that cycle. The port is withheld from new readers while
 the search answers have priority and their queue is not empty, whether or not
-its head entry reads the buffer. An answer that loses the port to a WbData
+its head entry reads the buffer, and that offer is registered from the next
+priority and count. An answer that loses the port to a WbData
 takes the priority, and gives it back when it has read, so it waits at most
 for the one WbData admitted before the priority changed. Responses leave the
 output register through a skid register, so the pick register moves only into
@@ -173,6 +180,25 @@ no added cycle.
      - -189.4
      - -15,126.3
      - 181,846
+   * - 5
+     - writeback search registered before its pick, pick registers ahead of
+       the fill and response buffer reads
+     - -212.8
+     - -44,409.5
+     - 184,341
+   * - 6
+     - read pick in one prefix, priority masks from the pick's prefix, lookup
+       offer by a late go bit, request slots registered per tracker, response
+       sends seen a cycle later
+     - -183.9
+     - -15,250.0
+     - 183,895
+   * - 7
+     - free set registered ahead of the tracker picks, allocation written last
+       in each tracker
+     - -245.4
+     - -13,487.2
+     - 183,656
 
 The requester still misses the clock. After the fourth round its worst path
 runs from the search answer count through the response pick into the read

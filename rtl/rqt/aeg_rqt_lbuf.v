@@ -144,8 +144,9 @@ module aeg_rqt_lbuf #(
   wire wbq_grant = wbq_wants && !rsp_read;
   // offered to responses from the priority and the count only, so the queue's head entry
   // stays off the tracker picks. a miss at the head holds responses back for the one
-  // cycle in which it pops.
-  assign rsp_port_ok = !(prio_wbq_q && head_valid);
+  // cycle in which it pops. the offer is registered from the next priority and count.
+  reg port_ok_q;
+  assign rsp_port_ok = port_ok_q;
 
   wire head_pop = head_valid && (!head_hit || wbq_grant);
   wire wb_read = wbq_grant || rsp_read;
@@ -165,12 +166,16 @@ module aeg_rqt_lbuf #(
       .wdata(wb_wdata)
   );
 
+  wire [QCNT_W-1:0] q_cnt_next = q_cnt_q + {2'b00, wbq_push} - {2'b00, head_pop};
+  wire prio_next = !wbq_grant && (wbq_wants || prio_wbq_q);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       q_rd_q <= {QPTR_W{1'b0}};
       q_wr_q <= {QPTR_W{1'b0}};
       q_cnt_q <= {QCNT_W{1'b0}};
       prio_wbq_q <= 1'b0;
+      port_ok_q <= 1'b1;
     end else begin
       if (wbq_push) begin
         q_wr_q <= q_wr_q + 1'b1;
@@ -178,12 +183,9 @@ module aeg_rqt_lbuf #(
       if (head_pop) begin
         q_rd_q <= q_rd_q + 1'b1;
       end
-      q_cnt_q <= q_cnt_q + {2'b00, wbq_push} - {2'b00, head_pop};
-      if (wbq_grant) begin
-        prio_wbq_q <= 1'b0;
-      end else if (wbq_wants) begin
-        prio_wbq_q <= 1'b1;
-      end
+      q_cnt_q <= q_cnt_next;
+      prio_wbq_q <= prio_next;
+      port_ok_q <= !(prio_next && (q_cnt_next != {QCNT_W{1'b0}}));
     end
   end
 

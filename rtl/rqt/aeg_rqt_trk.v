@@ -162,6 +162,9 @@ module aeg_rqt_trk #(
   wire [SOCKS-1:0] late_socks = late_q & sset_q & ~mpres_q;
 
   wire line_offer = (st_q == ST_LINE) && offer && offer_go;
+  wire bid_taken = line_offer || ((st_q == ST_WAKE) && rpl_load) ||
+      ((st_q == ST_SEND) && send_load) || ((st_q == ST_FILL) && fill_load) ||
+      (((st_q == ST_ACK) || (st_q == ST_WBD)) && rsp_load) || ((st_q == ST_MRG) && mrg_load);
 
   wire wake = slot_freed || (tick && age_q) || (!park_slot_q && wake_hit);
 
@@ -248,19 +251,9 @@ module aeg_rqt_trk #(
             age_q <= 1'b1;
           end
         end
-        ST_WAKE: begin
-          if (rpl_load) begin
-            st_q <= ST_RPLW;
-          end
-        end
         ST_RPLW: begin
           if (rpl_fire) begin
             st_q <= ST_PIPE;
-          end
-        end
-        ST_SEND: begin
-          if (send_load) begin
-            st_q <= ST_SENDW;
           end
         end
         ST_SENDW: begin
@@ -284,19 +277,9 @@ module aeg_rqt_trk #(
             st_q  <= ST_WBD;
           end
         end
-        ST_FILL: begin
-          if (fill_load) begin
-            st_q <= ST_FILLW;
-          end
-        end
         ST_FILLW: begin
           if (fill_fire) begin
             st_q <= ST_ACK;
-          end
-        end
-        ST_ACK: begin
-          if (rsp_load) begin
-            st_q <= ST_ACKW;
           end
         end
         ST_ACKW: begin
@@ -312,7 +295,6 @@ module aeg_rqt_trk #(
         ST_MRG: begin
           if (mrg_load) begin
             late_q <= NO_SOCKS;
-            st_q   <= ST_MRGW;
           end
         end
         ST_MRGW: begin
@@ -325,11 +307,6 @@ module aeg_rqt_trk #(
             st_q <= ST_DONE;
           end
         end
-        ST_WBD: begin
-          if (rsp_load) begin
-            st_q <= ST_WBDW;
-          end
-        end
         ST_BIVW: begin
           if (fin_dirty) begin
             dirty_q <= 1'b1;
@@ -340,9 +317,10 @@ module aeg_rqt_trk #(
         end
       endcase
 
-      // the pick's go bit is late, so the offer is the last choice of the next state
-      if (line_offer) begin
-        st_q <= ST_OFFER;
+      // picks arrive late, so a taken bid is the last choice of the next state. each
+      // wait state follows its bid state, so the bid steps the state by one.
+      if (bid_taken) begin
+        st_q <= st_q + 5'd1;
       end
 
       // a new tracker is written last, so the late acceptance is the final choice of

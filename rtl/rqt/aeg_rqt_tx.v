@@ -548,11 +548,17 @@ module aeg_rqt_tx #(
 
   // fills, a pick register ahead of the output register. the fill buffer is read
   // with the registered row when the pick moves on, and its line shows in the first
-  // cycle of the output.
+  // cycle of the output. the llc's ready is late, so a pick that finds the pick
+  // register held waits in a skid register, and the pick waits only for an empty
+  // skid register.
   reg fpick_valid_q;
   reg [LINE_W-1:0] fpick_addr_q;
   reg [1:0] fpick_state_q;
   reg [ID_W-1:0] fpick_id_q;
+  reg fskid_valid_q;
+  reg [LINE_W-1:0] fskid_addr_q;
+  reg [1:0] fskid_state_q;
+  reg [ID_W-1:0] fskid_id_q;
   reg fill_valid_q;
   reg [LINE_W-1:0] fill_addr_q;
   reg [1:0] fill_state_q;
@@ -565,7 +571,8 @@ module aeg_rqt_tx #(
   wire fill_any;
   wire [ID_W-1:0] fill_pick;
   wire [N-1:0] fill_pick_oh;
-  wire fill_pick_load = fill_any && (!fpick_valid_q || fill_take);
+  wire fill_pick_load = fill_any && !fskid_valid_q;
+  wire fpick_open = !fpick_valid_q || fill_take;
 
   aeg_rqt_pick #(
       .N(N),
@@ -591,12 +598,31 @@ module aeg_rqt_tx #(
       fpick_addr_q <= {LINE_W{1'b0}};
       fpick_state_q <= 2'd0;
       fpick_id_q <= {ID_W{1'b0}};
-    end else if (!fpick_valid_q || fill_take) begin
-      fpick_valid_q <= fill_any;
-      if (fill_any) begin
-        fpick_addr_q  <= fill_sel[2+:LINE_W];
-        fpick_state_q <= fill_sel[1:0];
-        fpick_id_q    <= fill_pick;
+      fskid_valid_q <= 1'b0;
+      fskid_addr_q <= {LINE_W{1'b0}};
+      fskid_state_q <= 2'd0;
+      fskid_id_q <= {ID_W{1'b0}};
+    end else begin
+      if (fpick_open) begin
+        fpick_valid_q <= fskid_valid_q || fill_pick_load;
+        if (fskid_valid_q) begin
+          fpick_addr_q  <= fskid_addr_q;
+          fpick_state_q <= fskid_state_q;
+          fpick_id_q    <= fskid_id_q;
+        end else if (fill_pick_load) begin
+          fpick_addr_q  <= fill_sel[2+:LINE_W];
+          fpick_state_q <= fill_sel[1:0];
+          fpick_id_q    <= fill_pick;
+        end
+      end
+
+      if (fpick_open) begin
+        fskid_valid_q <= 1'b0;
+      end else if (fill_pick_load) begin
+        fskid_valid_q <= 1'b1;
+        fskid_addr_q  <= fill_sel[2+:LINE_W];
+        fskid_state_q <= fill_sel[1:0];
+        fskid_id_q    <= fill_pick;
       end
     end
   end
@@ -634,7 +660,21 @@ module aeg_rqt_tx #(
   assign fill_state = fill_state_q;
   assign fill_data = fill_from_buf_q ? fill_rdata : fill_data_q;
   assign fill_load = fill_pick_load ? fill_pick_oh : {N{1'b0}};
-  assign fill_fire = fill_valid_q && fill_ready;
-  assign fill_fire_id = fill_id_q;
+  // trackers learn of an accepted fill a cycle later, as for responses
+  reg fill_fire_q;
+  reg [ID_W-1:0] fill_fire_id_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_fire_q <= 1'b0;
+      fill_fire_id_q <= {ID_W{1'b0}};
+    end else begin
+      fill_fire_q <= fill_valid_q && fill_ready;
+      fill_fire_id_q <= fill_id_q;
+    end
+  end
+
+  assign fill_fire = fill_fire_q;
+  assign fill_fire_id = fill_fire_id_q;
 
 endmodule
