@@ -199,12 +199,20 @@ no added cycle.
      - -245.4
      - -13,487.2
      - 183,656
+   * - 8
+     - fill picks behind a skid register, fill and response acceptances seen a
+       cycle later, taken bids last in the tracker state, read port offer
+       registered
+     - -124.1
+     - -1,010.3
+     - 182,708
 
-The requester still misses the clock. After the fourth round its worst path
-runs from the search answer count through the response pick into the read
-address of the writeback buffer, and the fill pick with its index encode into
-the fill output register follows closely. The run just before the round gave
--171.6 ps worst and -68,776.7 ps in total. A single
+The requester still misses the clock. After the eighth round its worst path
+runs from a tracker's state through the response pick and the selection of
+that tracker's record into the response pick register, and paths from one
+tracker's state through a pick into another tracker's state follow. Rounds 5
+to 8 are runs of the synthesis script of ``make synth`` with more endpoints
+reported. A single
 run's figure is not exact: the starting point measured -398.2 ps, where an
 earlier run of a nearly identical requester had measured -230.9 ps.
 
