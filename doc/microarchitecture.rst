@@ -14,33 +14,49 @@ allocates trackers and keeps the reserves, ``aeg_rqt_ops`` drives the filter
 op channels, ``aeg_rqt_tx`` the requests, responses and fills, ``aeg_rqt_rx``
 takes completions and grants, ``aeg_rqt_wbs`` holds the back-invalidation
 outcome and the writeback search, and ``aeg_rqt_wake`` retires reads and
-sends wake events.
+sends wake events. Allocation is written last in each tracker, so the late
+acceptance is the final choice of every register it sets. A free tracker
+waits in its line state, where nothing changes the registers that allocation
+leaves alone.
 
 The pool keeps 8 trackers for ``llc_wb`` and 4 for back-invalidation as
 guaranteed minimums, counted against what each class already holds, so reads
-stop at 84 outstanding while no writeback is in flight. The free trackers
-offered to the three sources are registered, picked from the trackers that
-stay free after the cycle's acceptances. This is the same set that the
-registered room counts, so the picks are distinct whenever the sources may
-accept together.
+stop at 84 outstanding while no writeback is in flight. The trackers that
+stay free after a cycle's acceptances are registered, and the trackers
+offered to the three sources in the next cycle are picked from that register,
+so the acceptances reach no pick. This is the same set that the registered
+room counts, so the picks are distinct whenever the sources may accept
+together. The read pick is the second free tracker from the bottom, found by a
+prefix that counts to two beside the one of the writeback pick.
 
 Every pick over the trackers (lookups, re-entries, merges, requests,
 responses, fills and retirements) works on a candidate vector registered in
 the cycle before, less the tracker taken in that cycle. A tracker therefore
 bids one cycle after it enters a state, and the pick never waits for the
-next-state logic of the trackers.
+next-state logic of the trackers. Each wait state of a tracker follows the
+state in which it bids, so a taken bid steps the state by one, and that step
+is the last choice of the next state after allocation. The requester's
+round-robin picks
+(``aeg_rqt_pick``) move their priority past the grant with the prefix that
+found it, so the priority register does not wait for the one-hot result.
 
 Line order is kept by a 96 by 96 matrix (``aeg_rqt_dep``) of older trackers of
 the same line, written in the cycle after acceptance and cleared as trackers
 retire. A tracker enters the filter pipeline only when its row is empty. A new
 read bids on ``rqt_req_op`` in the cycle after acceptance and is cancelled in
-P1 when its row turns out not to be empty. Because a tracker looks up only
+P1 when its row turns out not to be empty. A new read or writeback takes the op
+register in its acceptance cycle unless a starved candidate holds it. The
+candidate pick comes from registers, and only its go bit depends on the
+acceptances. That bit reaches each tracker as the last choice of its next
+state. Because a tracker looks up only
 after every older tracker of its line has retired, at most one request per
 line is ever waiting to be sent, and the request side needs no ordering of
 its own.
 
 Requests wait in eight head registers, one for each home and class (read or
-writeback). A tracker bids for its head only while the head is free, and a
+writeback). A tracker bids for its head only while the head is free. The
+heads that stay busy into the next cycle are registered for each tracker, and
+in the cycle of the bid only the slot of the staged pick is compared. A
 head is offered on ``rqt_req`` only while its ``lnk_req_room`` bit is high,
 round-robin over the heads. A home without credits therefore holds one
 request in its head and never holds back the others. The picked tracker is
@@ -76,19 +92,25 @@ comes out of a 96-tracker pick in the same cycle. The line shows on the read
 port in the first cycle of the output register. The pick register adds one
 cycle from a tracker's bid to its fill on ``llc_rsp`` and to its CompAck or
 WbData on ``rqt_rsp``, and the local miss path does not pass through it.
+Because the LLC's ready arrives late, a fill picked while the pick register is
+held waits in a skid register, and the fill pick waits only for an empty skid
+register. Trackers learn that their fill was accepted one cycle later.
 
 A WbData that needs the buffer is admitted at its pick only while the port is
 offered to responses, and it reads when its pick register moves on, before
 any search answer in that cycle. The port is withheld from new readers while
 the search answers have priority and their queue is not empty, whether or not
-its head entry reads the buffer. An answer that loses the port to a WbData
+its head entry reads the buffer, and that offer is registered from the next
+priority and count. An answer that loses the port to a WbData
 takes the priority, and gives it back when it has read, so it waits at most
 for the one WbData admitted before the priority changed. Responses leave the
 output register through a skid register, so the pick register moves only into
 an empty skid register and the link's ready stays off the picks. The data of
 both registers is steered by their valid bits and the link's ready alone. An
 entry loaded from the pick register starts with zero data, which the buffer
-read replaces in the next cycle.
+read replaces in the next cycle. Because the link's ready arrives late,
+trackers learn that their response was sent one cycle later, as they do for
+requests.
 
 A read retires at its merge result, or at the CompAck handshake when no merge
 is needed, and pulses ``rqt_wake_*`` in the next cycle. A parked read
@@ -159,12 +181,39 @@ no added cycle.
      - -189.4
      - -15,126.3
      - 181,846
+   * - 5
+     - writeback search registered before its pick, pick registers ahead of
+       the fill and response buffer reads
+     - -212.8
+     - -44,409.5
+     - 184,341
+   * - 6
+     - read pick in one prefix, priority masks from the pick's prefix, lookup
+       offer by a late go bit, request slots registered per tracker, response
+       sends seen a cycle later
+     - -183.9
+     - -15,250.0
+     - 183,895
+   * - 7
+     - free set registered ahead of the tracker picks, allocation written last
+       in each tracker
+     - -245.4
+     - -13,487.2
+     - 183,656
+   * - 8
+     - fill picks behind a skid register, fill and response acceptances seen a
+       cycle later, taken bids last in the tracker state, read port offer
+       registered
+     - -124.1
+     - -1,010.3
+     - 182,708
 
-The requester still misses the clock. After the fourth round its worst path
-runs from the search answer count through the response pick into the read
-address of the writeback buffer, and the fill pick with its index encode into
-the fill output register follows closely. The run just before the round gave
--171.6 ps worst and -68,776.7 ps in total. A single
+The requester still misses the clock. After the eighth round its worst path
+runs from a tracker's state through the response pick and the selection of
+that tracker's record into the response pick register, and paths from one
+tracker's state through a pick into another tracker's state follow. Rounds 5
+to 8 are runs of the synthesis script of ``make synth`` with more endpoints
+reported. A single
 run's figure is not exact: the starting point measured -398.2 ps, where an
 earlier run of a nearly identical requester had measured -230.9 ps.
 
