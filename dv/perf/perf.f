@@ -1,6 +1,8 @@
 +incdir+dv/perf
 dv/tb/aeg_ref_pkg.sv
 dv/perf/aeg_perf_pkg.sv
+dv/perf/aeg_perf_rfa_mon.sv
+dv/perf/aeg_perf_stop_mon.sv
 dv/tb/aeg_tb_mem.sv
 dv/tb/aeg_tb_link.sv
 dv/tb/aeg_tb_port_chk.sv

@@ -160,6 +160,7 @@
   longint window_sers[CLASSES];
   longint window_snoops[CLASSES];
   string run_ops[2];
+  string run_stalls[2];
 
   task automatic packet_run(bit filter_en, output longint sers, output longint snoops);
     longint ser_before;
@@ -185,9 +186,12 @@
     class_sers_before = class_sers;
     class_snoops_before = class_snoops;
     ops_clear();
+    stall_clear();
     ops_on = 1;
+    stall_on = 1;
     wait_requests(warmup_reqs + measure_reqs, "measurement");
     ops_on = 0;
+    stall_on = 0;
     sers = ser_total - ser_before;
     snoops = snoop_total - snoop_before;
     for (int i = 0; i < CLASSES; i++) begin
@@ -196,6 +200,7 @@
     end
     if (filter_en) ring_passes = ring_coverage();
     run_ops[filter_en] = ops_figure(0);
+    run_stalls[filter_en] = stall_figure(sock_count, 0);
     ops_report(0, filter_en ? "filtered window" : "broadcast window");
     packet_traffic(0);
     drain(filter_en ? "filtered run" : "broadcast run");
@@ -232,9 +237,9 @@
       error($sformatf("broadcast mode sent %0d snoops for %0d reads, expected three each", snoops_broadcast,
                       sers_broadcast));
     share = (real'(snoops_filtered) / real'(sers_filtered)) / (real'(snoops_broadcast) / real'(sers_broadcast));
-    figures = $sformatf("snoop_share=%.4f filtered_snoops=%0d filtered_reads=%0d broadcast_snoops=%0d broadcast_reads=%0d %sops_filtered=%s ops_broadcast=%s warmup_reqs=%0d measure_reqs=%0d ring_passes=%.2f ",
+    figures = $sformatf("snoop_share=%.4f filtered_snoops=%0d filtered_reads=%0d broadcast_snoops=%0d broadcast_reads=%0d %sops_filtered=%s ops_broadcast=%s stalls_filtered=%s stalls_broadcast=%s warmup_reqs=%0d measure_reqs=%0d ring_passes=%.2f ",
                         share, snoops_filtered, sers_filtered, snoops_broadcast, sers_broadcast, split,
-                        run_ops[1], run_ops[0], warmup_reqs, measure_reqs, ring_passes);
+                        run_ops[1], run_ops[0], run_stalls[1], run_stalls[0], warmup_reqs, measure_reqs, ring_passes);
     if (share > SNOOP_SHARE_TARGET)
       error($sformatf("filtered mode sent %.4f of the broadcast snoops, target at most %.2f", share,
                       SNOOP_SHARE_TARGET));
@@ -252,6 +257,8 @@
   int stop_reads[SOCKS];
   logic stop_epoch[SOCKS];
   longint flip_at[SOCKS];
+  int stop_split_cycles[SOCKS];
+  longint stop_split_sums[SOCKS][STOP_ITEMS];
 
   for (genvar s = 0; s < SOCKS; s++) begin : g_stop
     always @(posedge clk) begin
@@ -266,6 +273,8 @@
         if (stop_run[s] > stop_max[s]) begin
           stop_max[s] = stop_run[s];
           stop_reads[s] = g_sock[s].u_llc.reads_outstanding;
+          stop_split_cycles[s] = stop_cycles_run[s];
+          stop_split_sums[s] = stop_sum_run[s];
         end
         if (g_sock[s].u_bridge.cfg_epoch != stop_epoch[s]) begin
           stop_window[s] = 0;
@@ -285,6 +294,8 @@
           stop_run[s] = stalled ? 1 : 0;
           stop_max[s] = stop_run[s];
           stop_reads[s] = g_sock[s].u_llc.reads_outstanding;
+          stop_split_cycles[s] = stop_cycles_run[s];
+          stop_split_sums[s] = stop_sum_run[s];
           flip_at[s] = -1;
           apply_at[s] = cycle;
         end
@@ -309,6 +320,9 @@
     stop = stop_max[s];
     $display("s%0d APPLY of %h at cycle %0d, epoch flip at %0d, longest stop %0d with %0d reads outstanding at the llc",
              s, shadow, apply_at[s], flip_at[s], stop, stop_reads[s]);
+    if (stop > 0)
+      $display("s%0d longest stop of %0d cycles: %s", s, stop_split_cycles[s],
+               stop_split(stop_split_cycles[s], stop_split_sums[s]));
     apb_read(s, REG_MODE_ACTIVE, active);
     if (active[19:0] != shadow[19:0]) error($sformatf("s%0d MODE_ACTIVE %h after APPLY of %h", s, active, shadow));
   endtask
@@ -342,7 +356,9 @@
     read_settings();
     setup(0);
     ops_clear();
+    stall_clear();
     ops_on = 1;
+    stall_on = 1;
     packet_traffic(1);
     wait_requests(stop_warmup_reqs, "warmup");
 
@@ -365,6 +381,7 @@
       if (outside_max[s] > outside) outside = outside_max[s];
     end
     ops_on = 0;
+    stall_on = 0;
     packet_traffic(0);
     drain("mode changes");
     check_errors();
@@ -377,6 +394,9 @@
     for (int i = 0; i < 5; i++) figures = {figures, $sformatf("stop_%s=%0d ", names[i], worst[i])};
     figures = {figures, $sformatf("stop_outside_applies=%0d ops_warmup=%s ", outside, ops_figure(0))};
     for (int i = 0; i < 5; i++) figures = {figures, $sformatf("ops_%s=%s ", names[i], ops_figure(i + 1))};
+    figures = {figures, $sformatf("stalls_warmup=%s ", stall_figure(sock_count, 0))};
+    for (int i = 0; i < 5; i++)
+      figures = {figures, $sformatf("stalls_%s=%s ", names[i], stall_figure(sock_count, i + 1))};
     for (int i = 0; i < 5; i++)
       if (worst[i] > STOP_TARGET)
         error($sformatf("%s stopped llc_req for %0d cycles, target at most %0d", names[i], worst[i], STOP_TARGET));
