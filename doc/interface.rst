@@ -777,11 +777,12 @@ interfaces, Back-invalidation writebacks), and the line then follows the
 writeback flow. A slot frees when every line is answered.
 Snoops to a slot's region are answered from the slot's presence bits.
 
-Sweeps walk every set, one op per set at the lowest priority. A way sweep
-removes the entries of the ways outside the active mask and a flush sweep
-removes every entry. One pass evicts at most one entry with presence bits
-(into a free slot) and drops any number without, and the set is visited again
-while work remains (a pinned entry, another victim, or no free slot). A set
+Sweeps walk every set, one op per set at the lowest priority, and yield the
+pipeline to waiting reads, snoops, merges and re-entries (Unit interfaces,
+Filter op record). A way sweep removes the entries of the ways outside the
+active mask and a flush sweep removes every entry. One pass evicts at most
+one entry with presence bits (into a free slot) and drops any number without,
+and the set is visited again while work remains (a pinned entry, another victim, or no free slot). A set
 that must be visited again is reserved for the sweep (Filter entries, Set
 reservations), so new reads cannot keep its entries pinned. A
 departure sweep clears the departed socket's sharer bit in every entry of the
@@ -1143,9 +1144,12 @@ Every op channel into ``aeg_rfa`` carries a 67-bit op record.
 
 Op sources in falling priority: initialization (internal), ``rqt_mrg``,
 ``snp_op``, ``rqt_req_op``, ``rqt_rpl``, ``biv_swp``. A waiting source other
-than the highest is granted within 16 cycles. ``rqt_cancel_p1`` kills the op in
-P1 when it came from ``rqt_req_op``, and the op then has no effect and no
-result.
+than the highest and ``biv_swp`` is granted within 16 cycles. ``biv_swp`` is
+granted only in a cycle in which no op of the other channels can be taken,
+until it has waited 12 cycles, and a waiting sweep op is granted within 24
+cycles. While foreground ops keep the pipeline busy a sweep therefore takes
+about one op in 14. ``rqt_cancel_p1`` kills the op in P1 when it came from
+``rqt_req_op``, and the op then has no effect and no result.
 
 Pipeline timing
 ~~~~~~~~~~~~~~~

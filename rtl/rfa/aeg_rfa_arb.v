@@ -22,6 +22,8 @@ module aeg_rfa_arb (
   `include "aeg_defs.vh"
 
   localparam SRC_N = 5;
+  localparam SRC_FG_N = 4;
+  localparam SRC_SWP = 4;
   localparam CNT_W = 5;
   localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};
   localparam [CNT_W-1:0] CNT_ONE = 1;
@@ -30,12 +32,17 @@ module aeg_rfa_arb (
   // cycles each at worst, which keeps every grant inside AEG_STARVE_LIMIT
   localparam [CNT_W-1:0] URGENT_WAIT = 6;
 
+  // a sweep waits longer before it turns urgent, so while foreground ops are
+  // offered it takes about one slot in 14 and is still granted within 24 cycles
+  localparam [CNT_W-1:0] SWEEP_WAIT = 12;
+
   reg [CNT_W-1:0] starve_q[0:SRC_N-1];
   reg [AEG_OP_W-1:0] op[0:SRC_N-1];
   reg [AEG_BANK_W-1:0] op_bank[0:SRC_N-1];
   reg [AEG_SET_W-1:0] op_set[0:SRC_N-1];
   reg [SRC_N-1:0] eligible;
   reg [SRC_N-1:0] urgent;
+  reg [CNT_W-1:0] urgent_wait;
   integer i;
   integer j;
 
@@ -47,7 +54,8 @@ module aeg_rfa_arb (
       op_set[i] = op[i][AEG_OP_ADDR_LSB+AEG_LA_SET_LSB+:AEG_SET_W];
       eligible[i] = enable && src_valid[i] && !bank_full[op_bank[i]] &&
           !(last_valid && (op_bank[i] == last_bank) && (op_set[i] == last_set));
-      urgent[i] = enable && src_valid[i] && (i != 0) && (starve_q[i] >= URGENT_WAIT);
+      urgent_wait = (i == SRC_SWP) ? SWEEP_WAIT : URGENT_WAIT;
+      urgent[i] = enable && src_valid[i] && (i != 0) && (starve_q[i] >= urgent_wait);
     end
   end
 
@@ -66,9 +74,36 @@ module aeg_rfa_arb (
     end
   end
 
+  // sweeps yield to every eligible foreground op
+  wire fg_eligible = |eligible[SRC_FG_N-1:0];
+  wire [SRC_N-1:0] open = {eligible[SRC_SWP] && !fg_eligible, eligible[SRC_FG_N-1:0]};
+  wire [SRC_N-1:0] first_open = open & (~open + {{(SRC_N - 1) {1'b0}}, 1'b1});
+
+  // an urgent op held by its set or a full bank lets foreground ops to other banks pass
+  reg [AEG_BANK_W-1:0] urgent_bank;
+
+  always @(*) begin
+    urgent_bank = {AEG_BANK_W{1'b0}};
+    for (i = 0; i < SRC_N; i = i + 1) begin
+      if (urgent_pick[i]) begin
+        urgent_bank = urgent_bank | op_bank[i];
+      end
+    end
+  end
+
+  reg [SRC_N-1:0] passing;
+
+  always @(*) begin
+    for (i = 0; i < SRC_N; i = i + 1) begin
+      passing[i] = eligible[i] && (i != SRC_SWP) && (op_bank[i] != urgent_bank);
+    end
+  end
+
+  wire [SRC_N-1:0] urgent_grant = urgent_pick & eligible;
+  wire [SRC_N-1:0] first_passing = passing & (~passing + {{(SRC_N - 1) {1'b0}}, 1'b1});
+
   // grant
-  wire [SRC_N-1:0] first_eligible = eligible & (~eligible + {{(SRC_N - 1) {1'b0}}, 1'b1});
-  wire [SRC_N-1:0] grant = (|urgent) ? (urgent_pick & eligible) : first_eligible;
+  wire [SRC_N-1:0] grant = !(|urgent) ? first_open : ((|urgent_grant) ? urgent_grant : first_passing);
 
   always @(*) begin
     grant_op = {AEG_OP_W{1'b0}};

@@ -49,6 +49,8 @@ module aeg_rfa_sva (
   `include "aeg_defs.vh"
 
   localparam SRC_N = 5;
+  localparam SRC_SWP = 4;
+  localparam SWEEP_LIMIT = 24;
 
   // init gates every op and result
   a_res_after_init :
@@ -69,16 +71,21 @@ module aeg_rfa_sva (
   a_grant_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (src_ready & ~src_valid) == 5'd0);
 
-  // starvation guard for every source but the first
+  // starvation guard for every source but the first, the sweep has a longer bound
   genvar s;
   generate
-    for (s = 1; s < SRC_N; s = s + 1) begin : g_starve
+    for (s = 1; s < SRC_SWP; s = s + 1) begin : g_starve
       a_starve :
       assert property (@(posedge clk) disable iff (!rst_n)
           (rfa_init_done && src_valid[s] && !src_ready[s]) [* AEG_STARVE_LIMIT - 1] |=>
           !(src_valid[s] && !src_ready[s]));
     end
   endgenerate
+
+  a_starve_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rfa_init_done && src_valid[SRC_SWP] && !src_ready[SRC_SWP]) [* SWEEP_LIMIT - 1] |=>
+      !(src_valid[SRC_SWP] && !src_ready[SRC_SWP]));
 
   // write buffers
   genvar b;

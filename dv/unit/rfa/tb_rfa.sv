@@ -9,6 +9,7 @@ module tb_rfa;
   localparam int CH_RPL = 3;
   localparam int CH_SWP = 4;
   localparam int CH_N = 5;
+  localparam int SWEEP_LIMIT = 24;
   localparam int TRK_N = 128;
   localparam longint WATCHDOG = 400000;
 
@@ -1142,7 +1143,7 @@ module tb_rfa;
         if (ch_wait_from[c] < 0 && init_seen) ch_wait_from[c] = cyc;
         if (c != CH_MRG && ch_wait_from[c] >= 0) begin
           if (cyc - ch_wait_from[c] > n_starve_max) n_starve_max = int'(cyc - ch_wait_from[c]);
-          if (cyc - ch_wait_from[c] > AEG_STARVE_LIMIT)
+          if (cyc - ch_wait_from[c] > ((c == CH_SWP) ? SWEEP_LIMIT : AEG_STARVE_LIMIT))
             fail("starve", $sformatf("channel %0d waited %0d cycles", c, cyc - ch_wait_from[c] + 1));
         end
       end else ch_wait_from[c] = -1;
