@@ -153,10 +153,26 @@ bank's write buffer from there, so the next-state logic does not reach the
 buffer in the same cycle. An op three behind a same-set op takes its row from
 the P4 register in P1, the P2 merge covers the op two behind, and the same-set
 wait covers the op directly behind. Each bank has a four-entry write buffer of
-full rows, merged per set, so a set has at most one entry. A bank counts as full when its entries plus its ops in
-P1 to P3 reach four, and the arbiter then holds ops to that bank. The
-starvation guard marks a source urgent after 6 cycles of waiting and serves
-the oldest urgent source first, which keeps every grant within 16 cycles.
+full rows, merged per set, so a set has at most one entry. A row that the op
+leaves unchanged is not written. The buffer drains while its bank is not read
+in P0.
+
+A bank counts as full when its entries plus the ops in P1 to P3 and the P4
+write that may need a new entry reach four, and the arbiter then holds ops to
+that bank. An op needs no entry of its own when its set already has one, or
+when an older op of the same set is in P3 or writes in P4 (same-set ops are
+two cycles apart, so P1 pairs with P3 and P4, and P2 with P4). If the older
+op writes nothing, or the entry drains, the younger op counts from the next
+cycle on and the older op no longer does, so the count grows only at a grant.
+The compares use registered sets and the buffer's own entries. The P1 compare
+is the forwarding match.
+
+The starvation guard marks a source urgent after 6 cycles of waiting and serves
+the oldest urgent source first, which keeps every grant within 16 cycles. When
+the oldest urgent op is held by the same-set wait or a full bank, a foreground
+op to another bank is granted in its place, which cannot delay the urgent op.
+The sweep channel is granted only when no foreground op can be taken, and it
+turns urgent after 12 cycles, which bounds its wait at 24 cycles.
 Replacement ranks the ways by an exact presence count. Sums of four-line
 groups are formed in P1 and the adder tree finishes in P2. The counts of the
 row written last are kept in P4 and updated by one bit, and the two candidate

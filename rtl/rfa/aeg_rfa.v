@@ -273,6 +273,9 @@ module aeg_rfa (
   wire [AEG_ROW_W-1:0] bank_rdata[0:AEG_BANKS-1];
   wire [AEG_ROW_W-1:0] bank_fwd_row[0:AEG_BANKS-1];
   wire [AEG_BANKS-1:0] bank_fwd_hit;
+  wire [AEG_BANKS-1:0] bank_held_p2;
+  wire [AEG_BANKS-1:0] bank_held_p3;
+  wire [AEG_BANKS-1:0] bank_push_held;
   wire [2:0] bank_count[0:AEG_BANKS-1];
   wire [LOAD_W-1:0] bank_load[0:AEG_BANKS-1];
 
@@ -299,6 +302,11 @@ module aeg_rfa (
           .fwd_set(set_p1),
           .fwd_hit(bank_fwd_hit[b]),
           .fwd_row(bank_fwd_row[b]),
+          .held_set_p2(set_p2),
+          .held_set_p3(set_p3),
+          .held_p2(bank_held_p2[b]),
+          .held_p3(bank_held_p3[b]),
+          .push_held(bank_push_held[b]),
           .count(bank_count[b]),
           .ram_enable(ram_enable),
           .ram_write(ram_write),
@@ -315,11 +323,20 @@ module aeg_rfa (
           .rdata(bank_rdata[b])
       );
 
-      // every op in p1 to p3 and a p4 write hold a write buffer entry in reserve
-      wire [LOAD_W-1:0] inflight = {{(LOAD_W - 1) {1'b0}}, valid_p1 && (bank_p1 == BANK)} +
-          {{(LOAD_W - 1) {1'b0}}, valid_p2 && (bank_p2 == BANK)} +
-          {{(LOAD_W - 1) {1'b0}}, valid_p3 && (bank_p3 == BANK)} +
-          {{(LOAD_W - 1) {1'b0}}, push_p4 && (last_wr_bank_q == BANK)};
+      // ops in p1 to p3 and a p4 write hold a write buffer entry in reserve,
+      // except an op whose set has an entry or an older op of its set in flight.
+      // when that older op writes nothing or the entry drains, the reserve
+      // passes to the op, so the load never grows without a grant.
+      wire push_here = push_p4 && (last_wr_bank_q == BANK);
+      wire same_p1_p3 = valid_p3 && (bank_p3 == BANK) && (set_p3 == set_p1);
+      wire same_p1_p4 = push_here && (last_wr_set_q == set_p1);
+      wire same_p2_p4 = push_here && (last_wr_set_q == set_p2);
+      wire new_p1 = valid_p1 && (bank_p1 == BANK) && !bank_fwd_hit[b] && !same_p1_p3 && !same_p1_p4;
+      wire new_p2 = valid_p2 && (bank_p2 == BANK) && !bank_held_p2[b] && !same_p2_p4;
+      wire new_p3 = valid_p3 && (bank_p3 == BANK) && !bank_held_p3[b];
+      wire new_p4 = push_here && !bank_push_held[b];
+      wire [LOAD_W-1:0] inflight = {{(LOAD_W - 1) {1'b0}}, new_p1} + {{(LOAD_W - 1) {1'b0}}, new_p2} +
+          {{(LOAD_W - 1) {1'b0}}, new_p3} + {{(LOAD_W - 1) {1'b0}}, new_p4};
       assign bank_load[b] = {1'b0, bank_count[b]} + inflight;
       assign bank_full[b] = (bank_load[b] >= WBUF_ENTRIES);
     end

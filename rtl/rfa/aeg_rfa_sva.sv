@@ -26,6 +26,7 @@ module aeg_rfa_sva (
     input logic [55:0] count_p4,
     input logic [15:0] bank_load_flat,
     input logic [11:0] bank_count_flat,
+    input logic [3:0] bank_push_held,
     input logic vic_valid_p3,
     input logic [1:0] vic_slot_p3,
     input logic [3:0] free_slots_p3,
@@ -96,7 +97,7 @@ module aeg_rfa_sva (
 
       a_push_room :
       assert property (@(posedge clk) disable iff (!rst_n)
-          (push_p4 && (bank_p4 == b)) |-> (bank_count_flat[3*b+:3] < 3'd4));
+          (push_p4 && (bank_p4 == b) && !bank_push_held[b]) |-> (bank_count_flat[3*b+:3] < 3'd4));
     end
   endgenerate
 
@@ -222,6 +223,7 @@ bind aeg_rfa aeg_rfa_sva u_sva (
     .count_p4(last_wr_count_p4),
     .bank_load_flat({bank_load[3], bank_load[2], bank_load[1], bank_load[0]}),
     .bank_count_flat({bank_count[3], bank_count[2], bank_count[1], bank_count[0]}),
+    .bank_push_held(bank_push_held),
     .vic_valid_p3(vic_valid_p3),
     .vic_slot_p3(vic_slot_p3),
     .free_slots_p3(free_slots_p3),

@@ -20,6 +20,13 @@ module aeg_rfa_wbuf (
     output wire fwd_hit,
     output reg [767:0] fwd_row,
 
+    // sets of the ops in p2 and p3 already held
+    input wire [7:0] held_set_p2,
+    input wire [7:0] held_set_p3,
+    output wire held_p2,
+    output wire held_p3,
+    output wire push_held,
+
     output wire [2:0] count,
 
     // macro port
@@ -107,6 +114,20 @@ module aeg_rfa_wbuf (
   end
 
   assign fwd_hit = |fwd_match;
+
+  reg [ENTRIES-1:0] held_match_p2;
+  reg [ENTRIES-1:0] held_match_p3;
+
+  always @(*) begin
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      held_match_p2[e] = valid_q[e] && (set_q[e] == held_set_p2);
+      held_match_p3[e] = valid_q[e] && (set_q[e] == held_set_p3);
+    end
+  end
+
+  assign held_p2 = |held_match_p2;
+  assign held_p3 = |held_match_p3;
+  assign push_held = |push_match;
 
   reg [CNT_W-1:0] count_sum;
 
