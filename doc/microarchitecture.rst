@@ -159,13 +159,14 @@ in P0.
 
 A bank counts as full when its entries plus the ops in P1 to P3 and the P4
 write that may need a new entry reach four, and the arbiter then holds ops to
-that bank. An op needs no entry of its own when its set already has one, or
-when an older op of the same set is in P3 or writes in P4 (same-set ops are
-two cycles apart, so P1 pairs with P3 and P4, and P2 with P4). If the older
-op writes nothing, or the entry drains, the younger op counts from the next
-cycle on and the older op no longer does, so the count grows only at a grant.
-The compares use registered sets and the buffer's own entries. The P1 compare
-is the forwarding match.
+that bank. An op in P2 to P4 needs no entry of its own when its set already
+has one, and an op in P2 none when the P4 write is to its set. An op in P1
+always counts. If the entry drains, the op counts from the next cycle on and
+the entry no longer does, so the count grows only at a grant. The set
+compares are made a stage ahead and registered, to keep them off the grant
+path. The drain candidate (the lowest entry) is compared apart, and its match
+is dropped when a registered copy of the drain shows that it drained, because
+whether it drains is known only after the grant.
 
 The starvation guard marks a source urgent after 6 cycles of waiting and serves
 the oldest urgent source first, which keeps every grant within 16 cycles. When

@@ -273,9 +273,18 @@ module aeg_rfa (
   wire [AEG_ROW_W-1:0] bank_rdata[0:AEG_BANKS-1];
   wire [AEG_ROW_W-1:0] bank_fwd_row[0:AEG_BANKS-1];
   wire [AEG_BANKS-1:0] bank_fwd_hit;
-  wire [AEG_BANKS-1:0] bank_held_p2;
-  wire [AEG_BANKS-1:0] bank_held_p3;
+  wire [AEG_BANKS-1:0] bank_stay_p1;
+  wire [AEG_BANKS-1:0] bank_stay_p2;
+  wire [AEG_BANKS-1:0] bank_stay_p3;
+  wire [AEG_BANKS-1:0] bank_leave_p1;
+  wire [AEG_BANKS-1:0] bank_leave_p2;
+  wire [AEG_BANKS-1:0] bank_leave_p3;
+  wire [AEG_BANKS-1:0] bank_drain;
+  // the bound checker alone reads bank_push_held
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [AEG_BANKS-1:0] bank_push_held;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg same_p2_p4_q;
   wire [2:0] bank_count[0:AEG_BANKS-1];
   wire [LOAD_W-1:0] bank_load[0:AEG_BANKS-1];
 
@@ -302,10 +311,15 @@ module aeg_rfa (
           .fwd_set(set_p1),
           .fwd_hit(bank_fwd_hit[b]),
           .fwd_row(bank_fwd_row[b]),
-          .held_set_p2(set_p2),
-          .held_set_p3(set_p3),
-          .held_p2(bank_held_p2[b]),
-          .held_p3(bank_held_p3[b]),
+          .stay_set_p2(set_p2),
+          .stay_set_p3(set_p3),
+          .stay_p1(bank_stay_p1[b]),
+          .stay_p2(bank_stay_p2[b]),
+          .stay_p3(bank_stay_p3[b]),
+          .leave_p1(bank_leave_p1[b]),
+          .leave_p2(bank_leave_p2[b]),
+          .leave_p3(bank_leave_p3[b]),
+          .drain_fire(bank_drain[b]),
           .push_held(bank_push_held[b]),
           .count(bank_count[b]),
           .ram_enable(ram_enable),
@@ -324,23 +338,61 @@ module aeg_rfa (
       );
 
       // ops in p1 to p3 and a p4 write hold a write buffer entry in reserve,
-      // except an op whose set has an entry or an older op of its set in flight.
-      // when that older op writes nothing or the entry drains, the reserve
-      // passes to the op, so the load never grows without a grant.
+      // except an op in p2 to p4 whose set has an entry, or an op in p2 whose
+      // set the p4 write is writing. the set compares are registered a stage
+      // ahead to keep them off the grant path, with the drain candidate apart,
+      // because whether it drains is known only at the grant.
+      reg stay_p2_q;
+      reg stay_p3_q;
+      reg stay_p4_q;
+      reg leave_p2_q;
+      reg leave_p3_q;
+      reg leave_p4_q;
+      reg drained_q;
+      wire held_p2 = stay_p2_q || (leave_p2_q && !drained_q);
+      wire held_p3 = stay_p3_q || (leave_p3_q && !drained_q);
+      wire held_p4 = stay_p4_q || (leave_p4_q && !drained_q);
       wire push_here = push_p4 && (last_wr_bank_q == BANK);
-      wire same_p1_p3 = valid_p3 && (bank_p3 == BANK) && (set_p3 == set_p1);
-      wire same_p1_p4 = push_here && (last_wr_set_q == set_p1);
-      wire same_p2_p4 = push_here && (last_wr_set_q == set_p2);
-      wire new_p1 = valid_p1 && (bank_p1 == BANK) && !bank_fwd_hit[b] && !same_p1_p3 && !same_p1_p4;
-      wire new_p2 = valid_p2 && (bank_p2 == BANK) && !bank_held_p2[b] && !same_p2_p4;
-      wire new_p3 = valid_p3 && (bank_p3 == BANK) && !bank_held_p3[b];
-      wire new_p4 = push_here && !bank_push_held[b];
+      wire new_p1 = valid_p1 && (bank_p1 == BANK);
+      wire new_p2 = valid_p2 && (bank_p2 == BANK) && !held_p2 && !(push_here && same_p2_p4_q);
+      wire new_p3 = valid_p3 && (bank_p3 == BANK) && !held_p3;
+      wire new_p4 = push_here && !held_p4;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          stay_p2_q  <= 1'b0;
+          stay_p3_q  <= 1'b0;
+          stay_p4_q  <= 1'b0;
+          leave_p2_q <= 1'b0;
+          leave_p3_q <= 1'b0;
+          leave_p4_q <= 1'b0;
+          drained_q  <= 1'b0;
+        end else begin
+          stay_p2_q  <= bank_stay_p1[b] || (push_here && (last_wr_set_q == set_p1));
+          stay_p3_q  <= bank_stay_p2[b] || (push_here && (last_wr_set_q == set_p2));
+          stay_p4_q  <= bank_stay_p3[b];
+          leave_p2_q <= bank_leave_p1[b];
+          leave_p3_q <= bank_leave_p2[b];
+          leave_p4_q <= bank_leave_p3[b];
+          drained_q  <= bank_drain[b];
+        end
+      end
+
       wire [LOAD_W-1:0] inflight = {{(LOAD_W - 1) {1'b0}}, new_p1} + {{(LOAD_W - 1) {1'b0}}, new_p2} +
           {{(LOAD_W - 1) {1'b0}}, new_p3} + {{(LOAD_W - 1) {1'b0}}, new_p4};
       assign bank_load[b] = {1'b0, bank_count[b]} + inflight;
       assign bank_full[b] = (bank_load[b] >= WBUF_ENTRIES);
     end
   endgenerate
+
+  // an op in p2 and the p4 write of the same set in the next cycle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      same_p2_p4_q <= 1'b0;
+    end else begin
+      same_p2_p4_q <= valid_p3 && (bank_p3 == bank_p1) && (set_p3 == set_p1);
+    end
+  end
 
   // p0 to p1
   always @(posedge clk or negedge rst_n) begin

@@ -20,11 +20,16 @@ module aeg_rfa_wbuf (
     output wire fwd_hit,
     output reg [767:0] fwd_row,
 
-    // sets of the ops in p2 and p3 already held
-    input wire [7:0] held_set_p2,
-    input wire [7:0] held_set_p3,
-    output wire held_p2,
-    output wire held_p3,
+    // sets of the ops in p1 to p3 held by an entry, apart from the drain candidate
+    input wire [7:0] stay_set_p2,
+    input wire [7:0] stay_set_p3,
+    output wire stay_p1,
+    output wire stay_p2,
+    output wire stay_p3,
+    output wire leave_p1,
+    output wire leave_p2,
+    output wire leave_p3,
+    output wire drain_fire,
     output wire push_held,
 
     output wire [2:0] count,
@@ -115,18 +120,24 @@ module aeg_rfa_wbuf (
 
   assign fwd_hit = |fwd_match;
 
-  reg [ENTRIES-1:0] held_match_p2;
-  reg [ENTRIES-1:0] held_match_p3;
+  // the drain candidate leaves at the end of the cycle when drain_fire is high
+  reg [ENTRIES-1:0] stay_match_p2;
+  reg [ENTRIES-1:0] stay_match_p3;
 
   always @(*) begin
     for (e = 0; e < ENTRIES; e = e + 1) begin
-      held_match_p2[e] = valid_q[e] && (set_q[e] == held_set_p2);
-      held_match_p3[e] = valid_q[e] && (set_q[e] == held_set_p3);
+      stay_match_p2[e] = valid_q[e] && (set_q[e] == stay_set_p2);
+      stay_match_p3[e] = valid_q[e] && (set_q[e] == stay_set_p3);
     end
   end
 
-  assign held_p2 = |held_match_p2;
-  assign held_p3 = |held_match_p3;
+  assign stay_p1 = |(fwd_match & ~drain_pick);
+  assign stay_p2 = |(stay_match_p2 & ~drain_pick);
+  assign stay_p3 = |(stay_match_p3 & ~drain_pick);
+  assign leave_p1 = |(fwd_match & drain_pick);
+  assign leave_p2 = |(stay_match_p2 & drain_pick);
+  assign leave_p3 = |(stay_match_p3 & drain_pick);
+  assign drain_fire = drain_valid;
   assign push_held = |push_match;
 
   reg [CNT_W-1:0] count_sum;
