@@ -633,7 +633,12 @@ must then read zero.
    * - File
      - Contents
    * - ``dv/perf/aeg_perf_pkg.sv``
-     - Workload settings, address streams, per-socket counts
+     - Workload settings, address streams, per-socket counts, pipeline stall
+       and stop counts
+   * - ``dv/perf/aeg_perf_rfa_mon.sv``
+     - Monitor bound to ``aeg_rfa``, pipeline stall causes
+   * - ``dv/perf/aeg_perf_stop_mon.sv``
+     - Monitor bound to ``aeg_top``, what holds ``llc_req_ready`` low
    * - ``dv/perf/aeg_perf_llc.sv``
      - LLC model for large capacities
    * - ``dv/perf/aeg_perf_sock.sv``
@@ -781,6 +786,32 @@ merges, re-entries and sweeps. ``snoop_ratio`` counts over the measurement
 window of each run. Offered less accepted is the number of ops waiting per
 clock.
 
+A monitor bound to ``aeg_rfa`` counts, per bridge and epoch, the cycles in
+which an op is offered and none is accepted, and gives each such cycle one
+cause, checked in this order:
+
+.. list-table:: Stall causes
+   :header-rows: 1
+
+   * - Cause
+     - Condition
+   * - urgency bar
+     - an offered op is neither in the set of the op in P1 nor in a full
+       bank, and is still not granted
+   * - bank full
+     - an offered op is held only by its full bank
+   * - cancel
+     - an offered op is held by the same-set wait, and the op in P1 is
+       killed by ``rqt_cancel_p1``
+   * - same-set hold
+     - an offered op is held by the same-set wait
+   * - other
+     - none of the above
+
+The figures line gives the counts of every bridge as
+set/full/urgency/cancel/other (``stalls_...``), in the same windows and
+epochs as the op counts.
+
 Mode changes
 ~~~~~~~~~~~~
 
@@ -802,6 +833,20 @@ way-mask reduction and the member-mask change the test waits for
 test fails above 32 cycles. The longest stop outside every window is printed
 as well, with the cycle at which it ended. A stop that spans the edge of a
 window is split there, and each part counts on its own side.
+
+A monitor bound to ``aeg_top`` sums, over every cycle of a stop, what holds
+``llc_req_ready`` low, and the log prints the sums of the longest stop in each
+window. The read trackers are split by state (waiting on an older tracker of
+the line, offering their op, in the pipeline, parked or waiting to re-enter,
+woken, waiting to send the request, waiting for the completion, filling,
+merging), and given as the mean count per cycle, with the writeback and
+back-invalidation trackers, the busy snoop trackers, and the read trackers of
+the bridge's own home (busy, waiting on a blocked line, waiting for snoop
+responses, with snoops not yet sent, waiting for memory). The cycles are
+counted in which the request-op channel is full, a merge, re-entry or snoop op
+is offered, a sweep op is accepted or waits, APPLY is pending, the previous
+epoch drains, and ``REQ_EN`` is low. The monitor counts the whole stop, so a
+stop that began before the APB transfer shows more cycles than the figure.
 
 In broadcast mode the filter pipeline of a bridge has more work per read than
 in filtered mode. With every LLC model offering a request in a share r of
@@ -839,7 +884,10 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make lint test elab mutants planted`` on
-the final design, seed 1, except where a make target is named.
+the final design, seed 1, except where a make target is named. The lookups
+per clock, the snoop share, the region classes and the op and stall counts of
+the snoop-ratio windows were measured on the design before the write-buffer
+flags were registered a stage ahead.
 
 .. list-table:: Measured targets, seed 1
    :header-rows: 1
@@ -850,29 +898,31 @@ the final design, seed 1, except where a make target is named.
      - Make target
    * - Lookups per clock
      - at least 0.85
-     - 0.972
+     - 0.975
      - ``make throughput``
    * - Filtered snoops as a share of broadcast snoops
      - at most 0.15
-     - 0.1007 (6,047 snoop messages for 20,017 serialized reads filtered,
+     - 0.1021 (6,141 snoop messages for 20,048 serialized reads filtered,
        3.0 per read broadcast)
      - ``make snoop_ratio``
    * - Longest ``llc_req`` stop at a mode change, requests in 40% of cycles
      - at most 32 cycles
-     - 76 cycles, missed (FILTER_EN 0: 0, FILTER_EN 1: 0, WAY_MASK 0x0F:
-       76, WAY_MASK 0xFF: 0, MEMBERS: 0)
+     - 44 cycles, missed (FILTER_EN 0: 0, FILTER_EN 1: 44, WAY_MASK 0x0F:
+       14)
      - ``make mode_stop``
    * - Longest ``llc_req`` stop at a mode change, requests in 16% of cycles
      - at most 32 cycles
-     - 0 cycles at every change
+     - 0 cycles at every change, measured before the changes to the arbiter
+       and the write buffers
      - ``make mode_stop``
    * - Progress in a pinned set
      - within 20,000 cycles (bound of the test)
      - met
      - ``make test FILTER=top/pin_progress``
 
-The snoop share is 0.1043 on seed 2 and 0.1045 on seed 3
-(``make run BENCH=perf T=snoop_ratio S=2``, and ``S=3``).
+The snoop share was 0.1043 on seed 2 and 0.1045 on seed 3
+(``make run BENCH=perf T=snoop_ratio S=2``, and ``S=3``) before the changes
+to the filter arbiter and write buffers.
 
 .. list-table:: Filtered snoops by region class, seed 1
    :header-rows: 1
@@ -881,17 +931,17 @@ The snoop share is 0.1043 on seed 2 and 0.1045 on seed 3
      - Reads
      - Snoop messages
    * - Ring region, first read
-     - 284
-     - 852
+     - 281
+     - 843
    * - Ring region, later reads
-     - 17,982
+     - 17,980
      - 0
    * - Flow table
-     - 959
-     - 2,819
+     - 1,024
+     - 3,009
    * - Counters
-     - 792
-     - 2,376
+     - 763
+     - 2,289
 
 First reads of ring regions snoop all three sockets, as they must. Later
 reads of a ring region wait for the merge of its first read (the learning
@@ -900,19 +950,64 @@ wait they sent 37.7% of the filtered snoops and the share was 0.1597. The
 flow table and the counters are held by several sockets and are snooped on
 nearly every read, which alone gives 0.087.
 
-In the snoop-ratio windows every bridge was offered 1.31 to 1.34 ops per
-clock and accepted 0.93 to 0.94 in filtered mode, and was offered 0.85 to
-0.95 and accepted 0.61 to 0.66 in broadcast mode. Ops wait in both modes, so
-the pipeline takes fewer ops than the one per clock that the bound above
-assumes, most of all with broadcast traffic. The re-entries of reads that
-wait for a learning read are part of the filtered figure.
+In the snoop-ratio windows every bridge was offered 1.30 to 1.35 ops per
+clock and accepted 0.93 to 0.94 in filtered mode, and was offered 1.30 to
+1.31 and accepted 0.83 to 0.84 in broadcast mode. The re-entries of reads
+that wait for a learning read are part of the filtered figure.
 
-In ``mode_stop`` the long stop falls in the window of the way-mask reduction
-that follows the filter enable, while the broadcast epoch drains, and the
-bridges were offered 1.63 to 1.73 ops per clock in that epoch. The longest
-stop outside the windows took 16 cycles. ``mode_stop_carried`` stopped
-``llc_req`` in no cycle, inside the windows or outside them. A missed target
-stays in the test list as a known failure with its figure.
+An op waited with none accepted in 3.5% to 5.0% of the filtered window
+(12,698 cycles) and in 1.4% to 1.5% of the broadcast window (30,624 cycles).
+
+.. list-table:: Stall cycles per bridge, snoop-ratio windows, seed 1
+   :header-rows: 1
+
+   * - Run
+     - Same-set hold
+     - Bank full
+     - Urgency bar
+     - Cancel
+     - Other
+   * - Filtered
+     - 228 to 259
+     - 188 to 372
+     - 1 to 5
+     - 0
+     - 0
+   * - Broadcast
+     - 279 to 304
+     - 124 to 191
+     - 0
+     - 0
+     - 0
+
+Before the changes to the arbiter and the write buffers the split was 221 to
+255, 265 to 480 and 23 to 29 in the filtered window, and 505 to 620, 167 to
+326 and 1 to 3 in the broadcast window (49,022 cycles), where the bridges
+accepted 0.61 to 0.66 ops per clock. The pipeline was thus idle with ops
+waiting in at most 5.8% of cycles, and most of the gap between the offered
+and the accepted ops is ops waiting on several channels at once while one op
+is accepted per clock. The broadcast op rate follows the read rate of the
+window, which rose from 0.10 to 0.16 requests per clock and socket.
+
+In ``mode_stop`` the long stop falls in the window of the filter enable,
+while the epoch before the filter disable drains and the broadcast epoch
+runs, and a shorter one in the window of the way-mask reduction, while the
+broadcast epoch drains. In the 44 cycles of the longest stop (bridge 3) the
+read trackers held on average 24.9 reads waiting to send their request to the
+home, 58.6 waiting for the completion, and none parked, in the pipeline or
+offering an op. The bridge's own home held 47.9 of its 48 read trackers, 47.6
+of them waiting for snoop responses and 41.7 with snoops not yet sent, while
+1.3 of its 48 snoop trackers were busy. No sweep op was offered, the
+request-op channel was never full, and APPLY was pending with the previous
+epoch draining in every cycle. Before the changes to the arbiter and the
+write buffers the longest stop was 76 cycles, in the window of the way-mask
+reduction, with the same split. The stop therefore comes from the snoops
+that every read of the broadcast and learning epochs sends, which the homes
+send more slowly than the reads arrive, and not from the filter pipeline or
+from a wait that the mode change adds. On the design before these changes
+``mode_stop_carried`` stopped ``llc_req`` in no cycle, inside the windows or
+outside them. A missed target stays in the test list as a known failure with
+its figure.
 
 Reset, stray message, stall and membership tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

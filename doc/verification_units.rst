@@ -98,7 +98,8 @@ free slots that the bench showed in P3. The model then applies the op.
    * - Acceptance
      - At most one op per cycle, none before ``rfa_init_done``, never two ops
        of one bank and set in consecutive cycles. A channel other than
-       ``rqt_mrg`` waits no more than 16 cycles.
+       ``rqt_mrg`` and ``biv_swp`` waits no more than 16 cycles, and
+       ``biv_swp`` no more than 24.
    * - Own fields
      - Type, id, address, socket, epoch and filter enable of the op
    * - Hit and way
