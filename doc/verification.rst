@@ -1001,7 +1001,9 @@ of them waiting for snoop responses and 41.7 with snoops not yet sent, while
 request-op channel was never full, and APPLY was pending with the previous
 epoch draining in every cycle. Before the changes to the arbiter and the
 write buffers the longest stop was 76 cycles, in the window of the way-mask
-reduction, with the same split. The stop therefore comes from the snoops
+reduction, with the same split. The longest stop outside the windows took 76
+cycles, in the broadcast epoch of a bridge whose window had already closed,
+which the mode change does not cause. The stop therefore comes from the snoops
 that every read of the broadcast and learning epochs sends, which the homes
 send more slowly than the reads arrive, and not from the filter pipeline or
 from a wait that the mode change adds. On the design before these changes
