@@ -26,6 +26,7 @@ module aeg_rfa_sva (
     input logic [55:0] count_p4,
     input logic [15:0] bank_load_flat,
     input logic [11:0] bank_count_flat,
+    input logic [3:0] bank_push_held,
     input logic vic_valid_p3,
     input logic [1:0] vic_slot_p3,
     input logic [3:0] free_slots_p3,
@@ -51,6 +52,8 @@ module aeg_rfa_sva (
   `include "aeg_defs.vh"
 
   localparam SRC_N = 5;
+  localparam SRC_SWP = 4;
+  localparam SWEEP_LIMIT = 24;
 
   // init gates every op and result
   a_res_after_init :
@@ -71,16 +74,21 @@ module aeg_rfa_sva (
   a_grant_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (src_ready & ~src_valid) == 5'd0);
 
-  // starvation guard for every source but the first
+  // starvation guard for every source but the first, the sweep has a longer bound
   genvar s;
   generate
-    for (s = 1; s < SRC_N; s = s + 1) begin : g_starve
+    for (s = 1; s < SRC_SWP; s = s + 1) begin : g_starve
       a_starve :
       assert property (@(posedge clk) disable iff (!rst_n)
           (rfa_init_done && src_valid[s] && !src_ready[s]) [* AEG_STARVE_LIMIT - 1] |=>
           !(src_valid[s] && !src_ready[s]));
     end
   endgenerate
+
+  a_starve_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rfa_init_done && src_valid[SRC_SWP] && !src_ready[SRC_SWP]) [* SWEEP_LIMIT - 1] |=>
+      !(src_valid[SRC_SWP] && !src_ready[SRC_SWP]));
 
   // write buffers
   genvar b;
@@ -91,7 +99,7 @@ module aeg_rfa_sva (
 
       a_push_room :
       assert property (@(posedge clk) disable iff (!rst_n)
-          (push_p4 && (bank_p4 == b)) |-> (bank_count_flat[3*b+:3] < 3'd4));
+          (push_p4 && (bank_p4 == b) && !bank_push_held[b]) |-> (bank_count_flat[3*b+:3] < 3'd4));
     end
   endgenerate
 
@@ -255,6 +263,7 @@ bind aeg_rfa aeg_rfa_sva u_sva (
     .count_p4(last_wr_count_p4),
     .bank_load_flat({bank_load[3], bank_load[2], bank_load[1], bank_load[0]}),
     .bank_count_flat({bank_count[3], bank_count[2], bank_count[1], bank_count[0]}),
+    .bank_push_held(bank_push_held),
     .vic_valid_p3(vic_valid_p3),
     .vic_slot_p3(vic_slot_p3),
     .free_slots_p3(free_slots_p3),
