@@ -80,13 +80,14 @@ module aeg_rfa_rsv (
 
   // record removed this cycle, found in the cycle before, and the pick candidates
   reg [QN-1:0] rem_hit_q;
+  reg [QN-1:0] live_q;
   reg [N-1:0] cand;
   reg [N-1:0] cand_sweep;
   reg [N*AEG_RQT_W-1:0] cand_id;
   reg [N*KEY_W-1:0] cand_key;
 
   always @(*) begin
-    cand = {ins_q, q_valid_q & ~rem_hit_q};
+    cand = {ins_q, live_q};
     cand_sweep = {ins_sweep_q, q_sweep_q};
     cand_id = {ins_id_q, q_id_q};
     cand_key = {ins_key_q, q_key_q};
@@ -193,7 +194,7 @@ module aeg_rfa_rsv (
       own_swp_p2[e] = match_p2[e] && !rsv_pend_q[e] && rsv_sweep_q[e];
     end
     for (i = 0; i < QN; i = i + 1) begin
-      swp_rec_hit[i] = q_valid_q[i] && !rem_hit_q[i] && q_sweep_q[i] &&
+      swp_rec_hit[i] = live_q[i] && q_sweep_q[i] &&
           (q_key_q[i*KEY_W+:KEY_W] == bankset_p2);
     end
   end
@@ -497,9 +498,9 @@ module aeg_rfa_rsv (
 
   always @(*) begin
     for (i = 0; i < QN; i = i + 1) begin
-      tgt_here[i] = rec_is(q_valid_q[i] && !rem_hit_q[i], q_sweep_q[i], q_id_q[i*AEG_RQT_W+:AEG_RQT_W],
+      tgt_here[i] = rec_is(live_q[i], q_sweep_q[i], q_id_q[i*AEG_RQT_W+:AEG_RQT_W],
           q_key_q[i*KEY_W+:KEY_W], tgt_sweep, tgt_id, bankset_p3);
-      res_rec_here[i] = rec_is(q_valid_q[i] && !rem_hit_q[i], q_sweep_q[i],
+      res_rec_here[i] = rec_is(live_q[i], q_sweep_q[i],
           q_id_q[i*AEG_RQT_W+:AEG_RQT_W], q_key_q[i*KEY_W+:KEY_W], res_sweep, res_id, res_key);
     end
     for (i = 0; i < QN; i = i + 1) begin
@@ -516,11 +517,14 @@ module aeg_rfa_rsv (
     end
   end
 
+  // records that stay next cycle, so the picks need not wait for the removal
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rem_hit_q <= {QN{1'b0}};
+      live_q <= {QN{1'b0}};
     end else begin
       rem_hit_q <= rem_hit_next;
+      live_q <= (kept_valid | (ins_q ? tail_oh : {QN{1'b0}})) & ~rem_hit_next;
     end
   end
 
