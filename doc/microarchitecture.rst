@@ -247,6 +247,10 @@ registered state and adds one gate to the free-slot input of P3.
      - age order of the picks registered with them
      - -55.1
      - 10.2
+   * - 6
+     - records that stay after the removal registered for the picks
+     - -4.7
+     - 51.2
 
 ``aeg_biv`` was not changed in these rounds, so its spread from -131.5 ps to
 78.2 ps is the spread of the synthesis runs themselves. In every round the
