@@ -118,13 +118,20 @@ The four bridges are compiled as four copies of their code, because Verilator gi
 instance its own scheduling functions, and the build holds 77 MB of C++ in all.
 
 ``make test SIM=verilator`` builds every bench of the list before the first test
-starts, so no test's time limit covers a build. The whole list (117 rows, all four benches)
-was run under both simulators, three tests at a time, on a shared 8-core machine. Under
-Verilator the builds took 77 s (``hom``), 181 s (``perf``), 23 s (``rfa``) and 418 s
-(``top``) with three compile jobs, and the whole run 21.5 minutes. Both simulators gave the
-same verdict for every row: 115 passed and the same 2 expected failures (``perf/snoop_ratio``
-and ``perf/mode_stop``). The counts in the PASS lines differ between the two, because the
-order in which processes of one time step run differs.
+starts, so no test's time limit covers a build. The whole list (149 rows, all four
+benches) was run under Verilator, three tests at a time, on a shared 8-core machine
+under heavy load. The builds took 791 s (``perf``), 85 s (``rfa``) and 700 s (``top``)
+with three compile jobs, and the tests about 40 minutes. 147 rows passed and
+``perf/mode_stop`` failed as expected. ``perf/snoop_ratio`` ran out of the usual
+limit of 600 s under that load and passed in 509 s when run with the limit of
+``make snoop_ratio``. The list was run under the team simulator at the same
+time, two tests at a time. Of the 126 rows that finished there within the time
+available, every one gave the same verdict as under Verilator, and of the
+tests added with the random race knobs, ``search_backpressure``,
+``random_races_2s`` seed 1, ``random_races_3s`` seed 2 and ``random_races_4s``
+seed 1 were run there on their own and passed. The counts in the PASS lines
+differ between the two simulators, because the order in which processes of one
+time step run differs.
 
 .. list-table:: Plusargs
    :header-rows: 1
@@ -498,7 +505,11 @@ range given, and a plusarg overrides it. A narrow way mask is applied on every
 bridge before the traffic starts, and the bridges then run with it to the end.
 The test list runs ``random_races_2s`` and ``random_races_4s`` on seed 1 and
 ``random_races_3s`` on seeds 1 and 2. They apply every check of the random
-tests and require the same counts to be above zero.
+tests and require the same counts to be above zero. The knobs are drawn after
+the reset, from the same generator as the traffic, so one seed gives other
+knob values under the team simulator than under Verilator. The ``knobs`` line
+of the log gives the values, and the plusargs repeat a run under the other
+simulator.
 
 .. list-table:: Knobs of the random race tests
    :header-rows: 1
