@@ -129,7 +129,9 @@ time, two tests at a time. Of the 126 rows that finished there within the time
 available, every one gave the same verdict as under Verilator, and of the
 tests added with the random race knobs, ``search_backpressure``,
 ``random_races_2s`` seed 1, ``random_races_3s`` seed 2 and ``random_races_4s``
-seed 1 were run there on their own and passed. The counts in the PASS lines
+seed 1 were run there on their own and passed. ``wait_pins_nothing`` and
+``random_races_3s`` seed 1 ran out of the 600 s limit there under that load,
+so they have no verdict from the team simulator yet. The counts in the PASS lines
 differ between the two simulators, because the order in which processes of one
 time step run differs.
 
