@@ -2113,13 +2113,20 @@ hit each point. The table gives the tests of the final run that hit it.
    * - ``reservation_released``
      - A set reservation is released
      - ``rfa/pinned_retry``, ``rfa/reserve``, ``rfa/reserve_sweep``
+   * - ``reservation_passed_read``, ``reservation_passed_sweep``
+     - A released set reservation passes on to the oldest waiting read, or to
+       a waiting sweep
+     - ``rfa/rsv_pass_sweep``, ``rfa/random_starve``
+   * - ``reservation_assigned``
+     - A pending or free reservation is given to the oldest waiter of a set
+       without one
+     - ``rfa/random_starve``
 
 The error kinds were first a covergroup bound to ``aeg_cfg``. Under Verilator
 a covergroup bin has a single entry in the database for every instance of the
 covergroup, and that covergroup counted no sample in tests that reported
 errors, so every cover point is now a cover property, which is named by
-instance. The set reservation passed on to the oldest waiter has no cover
-point yet. The table names up to three tests that hit each point in the run given under
+instance. The table names up to three tests that hit each point in the run given under
 Results, directed tests first.
 
 ``link_error_protocol`` (``dv/tb/tb_tests_cov.svh``) was written for

@@ -21,6 +21,9 @@ module aeg_rfa_cov (
     input wire [3:0] rsv_valid,
     input wire [3:0] rsv_sweep,
     input wire rsv_wake,
+    input wire rsv_pass,
+    input wire rsv_pass_sweep,
+    input wire rsv_assign,
 
     // result bus
     input wire res_valid,
@@ -94,5 +97,11 @@ module aeg_rfa_cov (
       |(rsv_new & rsv_sweep));
   reservation_released: cover property (@(posedge clk) disable iff (!rst_n)
       rsv_wake);
+  reservation_passed_read: cover property (@(posedge clk) disable iff (!rst_n)
+      rsv_pass && !rsv_pass_sweep);
+  reservation_passed_sweep: cover property (@(posedge clk) disable iff (!rst_n)
+      rsv_pass && rsv_pass_sweep);
+  reservation_assigned: cover property (@(posedge clk) disable iff (!rst_n)
+      rsv_assign);
 
 endmodule
