@@ -19,7 +19,7 @@ TESTS ?= dv/tests/tests.txt
 
 all: ci
 
-ci: lint test elab mutants planted
+ci: lint test elab coverage formal mutants planted
 
 # lint of the shipped design and of its bound checkers, elaboration of every bench, and the
 # register header against the map
