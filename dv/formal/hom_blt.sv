@@ -62,6 +62,9 @@ module fv_hom_blt (
       .stg_rd_hit(stg_rd_hit),
       .stg_wb_hit(stg_wb_hit),
       .stg_wb_same(stg_wb_same),
+      .wb_new_valid_q(),
+      .wb_new_idx_q(),
+      .wb_new_addr_q(),
       .wb_live(wb_live),
       .wb_release(wb_release),
       .done_valid(done_valid),
@@ -100,7 +103,10 @@ module fv_hom_blt (
       .wb_addr_q(u_blt.wb_addr_q),
       .new_valid_q(u_blt.new_valid_q),
       .new_idx_q(u_blt.new_idx_q),
-      .new_addr_q(u_blt.new_addr_q)
+      .new_addr_q(u_blt.new_addr_q),
+      .wb_new_valid_q(u_blt.wb_new_valid_q),
+      .wb_new_idx_q(u_blt.wb_new_idx_q),
+      .wb_new_addr_q(u_blt.wb_new_addr_q)
   );
 
   // induction helpers: the tail of the tracked line sits on its newest

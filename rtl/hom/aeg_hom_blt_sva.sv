@@ -23,7 +23,10 @@ module aeg_hom_blt_sva #(
     input logic [LINE_W-1:0] wb_addr_q[16],
     input logic new_valid_q,
     input logic [5:0] new_idx_q,
-    input logic [LINE_W-1:0] new_addr_q
+    input logic [LINE_W-1:0] new_addr_q,
+    input logic wb_new_valid_q,
+    input logic [3:0] wb_new_idx_q,
+    input logic [LINE_W-1:0] wb_new_addr_q
 );
 
   localparam HLD_N = 80;
@@ -32,7 +35,7 @@ module aeg_hom_blt_sva #(
 
   wire [HLD_N-1:0] hld_valid = {wb_live, blt_valid_q};
 
-  // line of every holder, a read's written one cycle after its search
+  // line of every holder, written one cycle after the arrival is searched
   logic [LINE_W-1:0] line_of[HLD_N];
 
   always_comb begin
@@ -40,7 +43,7 @@ module aeg_hom_blt_sva #(
       line_of[b] = (new_valid_q && new_idx_q == 6'(b)) ? new_addr_q : blt_addr_q[b];
     end
     for (int w = 0; w < 16; w++) begin
-      line_of[64+w] = wb_addr_q[w];
+      line_of[64+w] = (wb_new_valid_q && wb_new_idx_q == 4'(w)) ? wb_new_addr_q : wb_addr_q[w];
     end
   end
 
@@ -155,6 +158,9 @@ bind aeg_hom_blt aeg_hom_blt_sva u_sva (
     .wb_addr_q(wb_addr_q),
     .new_valid_q(new_valid_q),
     .new_idx_q(new_idx_q),
-    .new_addr_q(new_addr_q)
+    .new_addr_q(new_addr_q),
+    .wb_new_valid_q(wb_new_valid_q),
+    .wb_new_idx_q(wb_new_idx_q),
+    .wb_new_addr_q(wb_new_addr_q)
 );
 `endif
