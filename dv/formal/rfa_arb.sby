@@ -5,11 +5,11 @@ bmc
 [options]
 prove: mode prove
 bmc: mode bmc
-bmc: depth 20
+bmc: depth 26
 
 [engines]
 prove: abc pdr
-bmc: smtbmc yices
+bmc: abc bmc3
 
 [script]
 read_slang -D FORMAL -I . aeg_rfa_arb.v aeg_rfa_arb_sva.sv rfa_arb.sv --top fv_rfa_arb

@@ -73,6 +73,30 @@ module fv_rfa_arb (
       .grant_bankset(grant_op[19:10])
   );
 
+  // a waiting source keeps its op, as on every channel. the arbiter lets an op
+  // of another bank pass a held urgent one, and an op that changed while it
+  // waited could then meet the set of every op that passed it
+  logic [4:0] held_q;
+  logic [14:0] held_bankset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+    end else begin
+      held_q <= src_valid & ~src_ready;
+    end
+  end
+
+  always_ff @(posedge clk) held_bankset_q <= src_bankset;
+
+  always @* begin
+    for (int i = 0; i < 5; i++) begin
+      if (held_q[i]) begin
+        assume (src_valid[i] && src_bankset[i*3+:3] == held_bankset_q[i*3+:3]);
+      end
+    end
+  end
+
   // the filter walk ends once
   logic enable_seen_q = 1'b0;
 

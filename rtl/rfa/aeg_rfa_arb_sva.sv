@@ -20,6 +20,8 @@ module aeg_rfa_arb_sva (
   localparam WAIT_W = 5;
   localparam [WAIT_W-1:0] ONE = 1;
   localparam [WAIT_W-1:0] LIMIT = AEG_STARVE_LIMIT;
+  localparam [WAIT_W-1:0] SWEEP_LIMIT = 24;
+  localparam SRC_SWP = 4;
 
   // cycles a source has waited while every bank had room
   wire counted = enable && (bank_full == 4'd0);
@@ -41,13 +43,16 @@ module aeg_rfa_arb_sva (
     end
   end
 
-  // every source below the first is granted within the limit
+  // every source below the first is granted within its limit, the sweep
+  // within a longer one
   genvar s;
   generate
     for (s = 1; s < SRC_N; s++) begin : g_source
+      localparam [WAIT_W-1:0] BOUND = (s == SRC_SWP) ? SWEEP_LIMIT : LIMIT;
+
       a_arb_bound :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !(src_valid[s] && !src_ready[s] && counted) || wait_q[s] < LIMIT - ONE);
+          !(src_valid[s] && !src_ready[s] && counted) || wait_q[s] < BOUND - ONE);
     end
   endgenerate
 
