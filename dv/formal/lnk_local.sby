@@ -9,7 +9,12 @@ read_slang -D FORMAL -I . aeg_lnk_local_queue.v aeg_lnk_local_queue_sva.sv lnk_l
 prep -top fv_lnk_local
 
 [files]
-../../rtl/include/aeg_defs.vh
 ../../rtl/lnk/aeg_lnk_local_queue.v
 ../../rtl/lnk/aeg_lnk_local_queue_sva.sv
 lnk_local.sv
+
+# the queue keeps two message bits, because the harness drives only those
+[file aeg_defs.vh]
+localparam AEG_LOCAL_REQ_DEPTH = 5;
+localparam AEG_LOCAL_REQ_W = 3;
+localparam AEG_MSG_W = 2;
