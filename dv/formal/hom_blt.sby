@@ -8,7 +8,7 @@ bmc: mode bmc
 depth 8
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL -I . aeg_hom_blt.v aeg_hom_blt_sva.sv hom_blt.sv --top fv_hom_blt

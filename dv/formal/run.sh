@@ -11,7 +11,7 @@ export TMPDIR=/tmp
 export TERM=${TERM:-xterm}
 [ "$TERM" = dumb ] && export TERM=xterm
 
-for tool in sby yosys yosys-abc yices-smt2; do
+for tool in sby yosys yosys-abc yices-smt2 bitwuzla; do
   command -v "$tool" > /dev/null || { echo "FAIL missing tool $tool"; exit 1; }
 done
 
