@@ -1698,60 +1698,62 @@ item as soon as the previous one has left.
      - No message of a transmit staging queue lost, duplicated or reordered, count within depth
      - ``abc pdr``
      - unbounded
-     - 5
+     - 3
    * - ``lnk_fifo_rx``
      - ``aeg_lnk_fifo`` at 8 entries, 1 pop
      - The same for the credited receive queues
      - ``abc pdr``
      - unbounded
-     - 38
+     - 20
    * - ``lnk_local``
-     - ``aeg_lnk_local_queue``
+     - ``aeg_lnk_local_queue`` at 5 entries of 2 bits
      - Local requests reach the home once each, in order, whether they pass or wait
      - ``abc pdr``
      - unbounded
-     - 74
+     - 14
    * - ``lnk_merge_hom``
      - ``aeg_lnk_merge`` at 5 sources, ``aeg_rr_pick``
      - Grant within 5 open cycles, one grant only to a waiting source, message leaves once unchanged
      - ``abc pdr``
      - unbounded
-     - 22
+     - 24
    * - ``lnk_merge_rqt``
      - ``aeg_lnk_merge`` at 4 sources, ``aeg_rr_pick``
      - As above, within 4 open cycles
      - ``abc pdr``
      - unbounded
-     - 17
+     - 24
    * - ``lnk_credit``
      - ``aeg_lnk_tx``, ``aeg_lnk_fifo``, ``aeg_rr_pick``
      - Read, writeback and snoop credit never above the grant and never below the credits just taken
      - ``abc pdr``
      - unbounded
-     - 9
+     - 7
    * - ``hom_blt``
      - ``aeg_hom_blt``
      - Each read or writeback arrival waits for exactly the newest earlier holder of its line
-     - ``smtbmc`` yices, k-induction
+     - ``smtbmc`` bitwuzla, k-induction
      - unbounded (k = 8)
-     - 268
+     - 37
    * - ``rqt_pool``
      - ``aeg_rqt_pool`` at 4 trackers
      - Picks only free trackers, one per source, distinct, counts equal to the valid trackers
      - ``smtbmc`` yices
      - bounded, 8 cycles
-     - 57
+     - 13
    * - ``rfa_arb``
      - ``aeg_rfa_arb``
-     - Sources 1 to 4 granted within 16 cycles without a full bank, no op behind one of its own set
-     - ``smtbmc`` yices
-     - bounded, 20 cycles
-     - 46
+     - Sources 1 to 3 granted within 16 cycles and the sweep within 24 without a full bank, no op behind one of its own set
+     - ``abc bmc3``
+     - bounded, 26 cycles
+     - 44
 
 Unbounded proofs are by ``abc pdr`` or by k-induction (``smtbmc`` in prove
-mode). A bounded proof covers every input sequence of its depth from reset,
+mode). The blocked-line table is proven with Bitwuzla, because Yices needed
+more than 5 minutes for its induction step on a loaded machine and Bitwuzla
+under one. A bounded proof covers every input sequence of its depth from reset,
 and a property that needs more cycles than that to fail is not covered by it.
-Times are the wall time of each proof in one run of ``make formal``, two proofs at a time (``FORMAL_JOBS=2``), on a shared 8-core machine whose load average stood near 80. That run passed all 9 proofs in 347 s of wall time and 200 s of processor time.
+Times are the wall time of each proof in one run of ``make formal``, four proofs at a time (``FORMAL_JOBS=4``), on a shared 8-core machine whose load average stood near 40. That run passed all 9 proofs in 68 s of wall time and 138 s of processor time.
 
 Sizes
 ~~~~~
@@ -1762,9 +1764,10 @@ receive queues (the writeback queue's own size). The read and snoop receive
 queues use the same module with 16 entries. The proof at 16 passed once on
 its own but took 3 minutes, so the target proves 8. Messages
 and data are cut to two bits in the harnesses of the local queue and the
-merge, and to the bank and one set bit in the arbiter's, because these
-modules move or compare every bit alike. The blocked-line table is read with
-two line bits and four lines, under its own sizes of 64 read entries and 16
+merge, and ops to the bank and one set bit in the arbiter's, because these
+modules move or compare every bit alike. The local queue is also built with
+two-bit entries, which keeps its proof at 5 entries well inside its limit.
+The blocked-line table is read with two line bits and four lines, under its own sizes of 64 read entries and 16
 writeback trackers, since it only compares lines for equality. The tracker
 pool is a parameterized module and is proven with 4 trackers, 1 kept for
 writebacks and 1 for back-invalidation.
@@ -1790,9 +1793,12 @@ those rules is itself an assertion in simulation.
   cycle after retirement, and each retirement path retires at most one tracker
   of its class per cycle.
 * Arbiter: the enable stays high once the filter walk has ended, the op granted
-  in one cycle is the P1 op of the next, and source valids, ops and
-  ``bank_full`` are free. Cycles in which a bank is full are not counted
-  towards the bound, because no op to that bank can be granted in them.
+  in one cycle is the P1 op of the next, and a waiting source keeps its valid
+  and its op until it is granted, as every channel must. Otherwise source
+  valids, ops and ``bank_full`` are free. The hold matters because an op of
+  another bank may pass a held urgent op, and an op that changed while it
+  waited could meet the set of each op that passed it. Cycles in which a
+  bank is full are not counted towards the bound, because no op to that bank can be granted in them.
 
 Sub-unit checkers
 ~~~~~~~~~~~~~~~~~
@@ -1868,14 +1874,16 @@ The properties cover the requirements as follows.
   reused while a message for it can still arrive is checked in simulation
   only, by ``a_retire_quiet`` and ``a_rd_free_quiet``.
 * Filter pipeline: an op never follows one of its own set in the next cycle,
-  and every source but the first is granted within 16 cycles in which no bank
-  is full.
+  every source but the first and the sweep is granted within 16 cycles in
+  which no bank is full, and the sweep within 24 such cycles.
 
 Open proofs
 ~~~~~~~~~~~
 
-The tracker pool and the arbiter did not close without a bound. ``abc pdr``
-ran for more than 5 minutes on the pool at 4 trackers and reached frame 28
+The tracker pool and the arbiter did not close without a bound. The
+arbiter's depth of 26 is the shortest that shows a sweep op waiting past 24
+cycles, and a copy in which the sweep never turns urgent fails there at step
+25. ``abc pdr`` ran for more than 5 minutes on the pool at 4 trackers and reached frame 28
 after 20 minutes on the arbiter, and neither has induction helpers yet. The
 requester and home trackers' own reuse rule and the filter row forward have no
 proof, as said above. The modules read by each proof are listed in the proof
@@ -1889,8 +1897,8 @@ parallel, as many as ``nproc`` gives (``FORMAL_JOBS`` sets another number),
 each under its own time limit, and writes the logs to ``$(BUILD)/formal``. A
 proof passes only when SymbiYosys reports PASS. A failed, undecided or
 timed-out proof, an error and a missing tool (``sby``, ``yosys``,
-``yosys-abc``, ``yices-smt2``) fail the target. A single proof runs with
-``make formal FILTER=name``. ``TMPDIR`` is set to ``/tmp`` and ``TERM`` to a
+``yosys-abc``, ``yices-smt2``, ``bitwuzla``) fail the target. A single proof
+runs with ``make formal FILTER=name``. ``TMPDIR`` is set to ``/tmp`` and ``TERM`` to a
 real terminal type, because ``abc`` can stall with a long temporary path or
 an unset terminal.
 
@@ -1922,7 +1930,7 @@ which must fail. It was run once, with these results.
      - ``a_blt_rd_pred`` fails at step 3
    * - ``rqt_pool``
      - In ``aeg_rqt_pool``, the read pick may take the writeback pick
-     - ``a_pool_distinct`` fails at step 3
+     - ``a_pool_distinct`` fails at step 2
    * - ``rfa_arb``
      - In ``aeg_rfa_arb``, a source turns urgent after 12 cycles instead of 6
      - ``a_arb_bound`` fails at step 17
