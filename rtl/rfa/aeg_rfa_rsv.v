@@ -254,8 +254,9 @@ module aeg_rfa_rsv (
   wire [RSV_N-1:0] rsv_free = ~rsv_valid_q;
   wire [RSV_N-1:0] take_pick = rsv_free & (~rsv_free + {{(RSV_N - 1) {1'b0}}, 1'b1});
 
-  // a take would jump the waiters of sets without a reservation, so it waits
-  wire take = want_take && (|rsv_free) && !any_found_q;
+  // a take would jump the waiters of sets without a reservation, so it waits,
+  // and also after an insert, whose record the picks do not hold yet
+  wire take = want_take && (|rsv_free) && !any_found_q && !ins_q;
   wire waiter = valid_p3 && !own_p3 && !take &&
       ((read_p3 && (block_p3 || retry_pinned_p3)) || (swp_evict_p3 && swp_pinned_p3));
   wire ins = waiter && !rec_p3;
@@ -311,7 +312,7 @@ module aeg_rfa_rsv (
   end
 
   wire res_assign_want = res_same || any_found_q;
-  wire p3_busy = rem_self || rel_go || take;
+  wire p3_busy = rem_self || rel_go || take || ins;
   wire res_p2_clash = valid_p2 && (res_key == bankset_p2);
   wire res_go = quiet_q && !p3_busy && (|res_pick) && !(res_assign_want && res_p2_clash);
   wire res_assign = res_go && res_assign_want;
@@ -411,7 +412,7 @@ module aeg_rfa_rsv (
       end
       ins_q <= ins;
       rem_q <= rem_any;
-      quiet_q <= !rem_any && !take && !rel_go && !res_go;
+      quiet_q <= !rem_any && !ins && !take && !rel_go && !res_go;
     end
   end
 

@@ -180,8 +180,10 @@ package rfa_model_pkg;
   bit last_quiet;
   bit last_rem;
   rec_t last_rem_rec;
+  bit last_ins;
   bit cyc_rem;
   rec_t cyc_rem_rec;
+  bit cyc_ins;
   bit cyc_table;
   int unsigned swait_count;
 
@@ -205,7 +207,9 @@ package rfa_model_pkg;
     before_wq.delete();
     last_quiet = 0;
     last_rem = 0;
+    last_ins = 0;
     cyc_rem = 0;
+    cyc_ins = 0;
     cyc_table = 0;
     swait_count = 0;
   endfunction
@@ -286,6 +290,7 @@ package rfa_model_pkg;
     before_rsv = rsv;
     before_wq = wq;
     cyc_rem = 0;
+    cyc_ins = 0;
     cyc_table = 0;
     ev_take = 0;
     ev_release = 0;
@@ -319,7 +324,8 @@ package rfa_model_pkg;
     anyp = pick_any();
     rel = own && (is_swp ? !swp_pinned : served);
     want_take = !held && (is_swp ? swp_pinned : retry_pinned);
-    take = want_take && lowest_free() >= 0 && anyp < 0;
+    // a record made in the cycle before is not yet in the picks
+    take = want_take && lowest_free() >= 0 && anyp < 0 && !last_ins;
     waiter = !own && !take && (is_swp ? swp_pinned : (refused || retry_pinned));
 
     if (rel) begin
@@ -366,6 +372,7 @@ package rfa_model_pkg;
       ev_ahead = wq.size();
       if (wq.size() < WAIT_N) wq.push_back(me);
       ev_ins = 1;
+      cyc_ins = 1;
     end
     if (!own && has_rec && (take || served || (is_swp && !swp_pinned))) begin
       rec_remove(me);
@@ -376,7 +383,7 @@ package rfa_model_pkg;
 
   // resolution of a pending or free reservation, in cycles without other changes
   function automatic void rsv_tick_end(bit p2_valid, logic [9:0] p2_key);
-    if (last_quiet && !cyc_rem && !cyc_table) begin
+    if (last_quiet && !cyc_rem && !cyc_ins && !cyc_table) begin
       int t;
       int anyp;
       bit pend;
@@ -416,8 +423,9 @@ package rfa_model_pkg;
         end
       end
     end
-    last_quiet = !cyc_rem && !cyc_table;
+    last_quiet = !cyc_rem && !cyc_ins && !cyc_table;
     last_rem = cyc_rem;
+    last_ins = cyc_ins;
     last_rem_rec = cyc_rem_rec;
     prev_rsv = before_rsv;
     prev_wq = before_wq;
