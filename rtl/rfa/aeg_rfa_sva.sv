@@ -44,6 +44,11 @@ module aeg_rfa_sva (
     input logic [9:0] rsv_key_q[0:3],
     input logic [3:0] rsv_pend_q,
     input logic [111:0] rsv_queue_valid,
+    input logic [1119:0] rsv_queue_key,
+    input logic [111:0] rsv_queue_rem,
+    input logic rsv_ins_q,
+    input logic [9:0] rsv_ins_key_q,
+    input logic rsv_take,
     input logic learn_wait_p3,
     input logic rsv_wake_valid_q,
     input logic [9:0] rsv_wake_bankset_q
@@ -204,6 +209,23 @@ module aeg_rfa_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       (rsv_queue_valid & (rsv_queue_valid + 112'd1)) == 112'd0);
 
+  // a take never passes a record of a set without a reservation, counting the
+  // insert of the cycle before and leaving out the removal decided then
+  logic rsv_uncovered;
+
+  always_comb begin
+    rsv_uncovered = rsv_ins_q && !rsv_has(rsv_valid_q, rsv_key_q, rsv_ins_key_q);
+    for (int i = 0; i < 112; i++) begin
+      if (rsv_queue_valid[i] && !rsv_queue_rem[i] &&
+          !rsv_has(rsv_valid_q, rsv_key_q, rsv_queue_key[10*i+:10])) begin
+        rsv_uncovered = 1'b1;
+      end
+    end
+  end
+
+  a_rsv_take_first :
+  assert property (@(posedge clk) disable iff (!rst_n) rsv_take |-> !rsv_uncovered);
+
   a_sset_self :
   assert property (@(posedge clk) disable iff (!rst_n) valid_p3 |-> !rse_sset[socket_id]);
 
@@ -281,6 +303,11 @@ bind aeg_rfa aeg_rfa_sva u_sva (
     .rsv_key_q(u_rsv.rsv_key_q),
     .rsv_pend_q(u_rsv.rsv_pend_q),
     .rsv_queue_valid(u_rsv.q_valid_q),
+    .rsv_queue_key(u_rsv.q_key_q),
+    .rsv_queue_rem(u_rsv.rem_hit_q),
+    .rsv_ins_q(u_rsv.ins_q),
+    .rsv_ins_key_q(u_rsv.ins_key_q),
+    .rsv_take(u_rsv.take),
     .learn_wait_p3(learn_wait_p3),
     .rsv_wake_valid_q(rsv_wake_valid_q),
     .rsv_wake_bankset_q(rsv_wake_bankset_q)
