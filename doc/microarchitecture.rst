@@ -290,8 +290,13 @@ reservation is older or when the removal of the cycle before names the
 picked record. The picks miss the changes of the cycle before, so the
 resolution of pending and free entries runs only in a cycle that follows a
 cycle without record or reservation changes and whose own P3 op changes
-neither. It may still miss a record added in the cycle before, which is the
-youngest and only matters when no other record exists.
+neither, and an added record counts as a change. A take is refused in the
+cycle after a record was added, because that record is not yet in the picks
+and may belong to a set without a reservation. The read or sweep becomes a
+waiter instead, and the next resolution gives the free entry to the oldest
+waiter. The take gains one register input, and the insert joins the
+resolution gate beside the removal of the op in P3, which it matches in
+depth.
 
 The wake of a release, pass or resolution is registered and pulses
 ``rfa_rsv_wake_*`` in the result cycle of the op that released it, or in the
