@@ -1047,6 +1047,89 @@
     settle();
   endtask
 
+  // a read that wants a take in the cycle after a waiter was recorded must not
+  // jump it: the pending entry goes to the older waiter
+  task automatic t_rsv_take_order();
+    res_t r;
+    int s[4];
+    int wakes;
+    logic filter_en;
+    wait_init();
+    // broadcast mode, so a hit does not wait for the learning lookup
+    filter_en = cfg_filter_en;
+    cfg_filter_en <= 1'b0;
+    cfg_way_mask <= 8'h01;
+    wait_cycles(2);
+
+    // four sets reserved, then two pinned sets without a reservation
+    for (int i = 0; i < 4; i++) begin
+      do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(1, 130 + i, 0, 0), 40 + i), r);
+      do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(2, 130 + i, 0, 0), 50 + i), r);
+      expect_(r.retry && !r.hit, "reader of a pinned set takes a reservation");
+    end
+    do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(1, 141, 2, 0), 60), r);
+    expect_(!r.retry && r.way == 0, "set 141 pinned");
+    do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(1, 142, 3, 0), 61), r);
+    expect_(!r.retry && r.way == 0, "set 142 pinned");
+    retire_line(A(1, 133, 0, 0));
+    settle();
+    wakes = rsv_wake_cyc.size();
+
+    // release with no waiter of the set, a quiet op, then two pinned reads
+    s[0] = push(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(2, 133, 0, 0), 53));
+    s[1] = push(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(1, 140, 1, 0), 63));
+    s[2] = push(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(2, 141, 2, 0), 64));
+    s[3] = push(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(2, 142, 3, 0), 65));
+    for (int i = 0; i < 4; i++) wait_seq(s[i]);
+    for (int i = 1; i < 4; i++)
+      expect_(res(s[i]).acc == res(s[0]).acc + i, $sformatf("op %0d not back to back", i));
+    expect_(!res(s[0]).retry, "holder served, its entry left pending");
+    expect_(!res(s[1]).retry, "quiet op served");
+    expect_(res(s[2]).retry && !res(s[2]).hit, "older read waits in set 141");
+    expect_(res(s[3]).retry && !res(s[3]).hit, "younger read waits in set 142");
+    settle();
+
+    // the pending entry went to the older waiter and set 142 holds none
+    expect_(rsv_wake_cyc.size() == wakes + 2, $sformatf("release and resolution wakes, got %0d",
+                                                         rsv_wake_cyc.size() - wakes));
+    if (rsv_wake_cyc.size() == wakes + 2)
+      expect_(rsv_wake_key[wakes+1] == {8'd141, 2'd2}, "resolution names set 141");
+    do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(1, 142, 3, 1), 70), r);
+    expect_(r.hit && !r.retry, "set 142 not reserved");
+    do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(1, 141, 2, 1), 71), r);
+    expect_(r.retry && !r.hit, "set 141 reserved for the older waiter");
+
+    // the older waiter is served first
+    retire_all();
+    for (int k = 0; k < 4; k++) free_slot(k);
+    settle();
+    do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(2, 141, 2, 0), 64), r);
+    expect_(!r.retry && r.way == 0, "older waiter allocates");
+    retire_all();
+    for (int k = 0; k < 4; k++) free_slot(k);
+    settle();
+    do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(1, 141, 2, 1), 71), r);
+    expect_(!r.retry && r.way == 0, "refused read of set 141 allocates");
+    retire_all();
+    for (int k = 0; k < 4; k++) free_slot(k);
+    settle();
+    do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(2, 142, 3, 0), 65), r);
+    expect_(!r.retry && r.way == 0, "younger waiter allocates next");
+    retire_all();
+    for (int k = 0; k < 4; k++) free_slot(k);
+    settle();
+    for (int i = 0; i < 3; i++) begin
+      do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(2, 130 + i, 0, 0), 50 + i), r);
+      expect_(!r.retry, "holders served");
+      retire_all();
+      for (int k = 0; k < 4; k++) free_slot(k);
+      settle();
+    end
+    cfg_way_mask <= 8'hFF;
+    cfg_filter_en <= filter_en;
+    wait_cycles(2);
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "init": t_init();
@@ -1070,6 +1153,7 @@
       "rsv_wake": t_rsv_wake();
       "rsv_pass_sweep": t_rsv_pass_sweep();
       "rsv_slot": t_rsv_slot();
+      "rsv_take_order": t_rsv_take_order();
       "random_starve": t_random_starve(30000);
       "random": begin
         gap_pct = 25;
