@@ -257,8 +257,9 @@ module aeg_rfa_rsv (
   // a take would jump the waiters of sets without a reservation, so it waits,
   // and also after an insert, whose record the picks do not hold yet
   wire take = want_take && (|rsv_free) && !any_found_q && !ins_q;
-  wire waiter = valid_p3 && !own_p3 && !take &&
+  wire wait_cond = valid_p3 && !own_p3 &&
       ((read_p3 && (block_p3 || retry_pinned_p3)) || (swp_evict_p3 && swp_pinned_p3));
+  wire waiter = wait_cond && !take;
   wire ins = waiter && !rec_p3;
   wire rem_self = valid_p3 && !own_p3 && rec_p3 && (take || (read_p3 && served_p3) ||
       (swp_evict_p3 && !swp_pinned_p3));
@@ -312,7 +313,8 @@ module aeg_rfa_rsv (
   end
 
   wire res_assign_want = res_same || any_found_q;
-  wire p3_busy = rem_self || rel_go || take || ins;
+  // take or insert, written so the insert term does not wait for the take
+  wire p3_busy = rem_self || rel_go || take || (wait_cond && !rec_p3);
   wire res_p2_clash = valid_p2 && (res_key == bankset_p2);
   wire res_go = quiet_q && !p3_busy && (|res_pick) && !(res_assign_want && res_p2_clash);
   wire res_assign = res_go && res_assign_want;
