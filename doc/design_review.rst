@@ -7,7 +7,10 @@ faults they could show. A second reading of the plan against the requirements
 found five more cases (SR-1 to SR-5). Faults found later in the design itself
 are listed as IF-1 onward. The learning wait, the reservation release wake, the
 late line search of the home and the requester's line check were reviewed
-the same way after they were added (CR-1 to CR-3). Every fix below is part of the
+the same way after they were added (CR-1 to CR-3). So were the passing of set
+reservations to the oldest waiter, the home's early memory read, the filter
+arbiter and write-buffer changes, the link's registered local room, the snoop
+responder's early tracker pick and the requester's registered picks (CR-4). Every fix below is part of the
 specification. The last column names the test or model run that covers the
 case, or says plainly that none does yet.
 
@@ -270,3 +273,30 @@ Tests are named as bench/test (``make test`` runs them, list in
        give its free entries, and a local request is never refused while
        its bit is high.
      - Covered by top/local_home_block
+   * - CR-4
+     - Three reservations are held and one is free. A waiting read W is
+       refused a take because the registered pick still holds a record that
+       left in the cycle before, and W's own record is inserted. In the next
+       cycle the registered pick holds neither record, so a younger read Z of
+       another unreserved set takes the free reservation ahead of W. A
+       resolution that frees a pending reservation in the cycle of W's insert
+       opens the same window.
+     - ordering rule broken, no bound miss shown
+     - A take waits in the cycle after a record insert, and an insert holds off the resolution for a cycle, so the picks always hold every record. Checker assertion ``a_rsv_take_first``.
+     - rfa/rsv_take_order (the second route). The first route is covered by the assertion only, and the random tests never reach the case.
+
+Cases of the CR-4 review that held: a waiter that retires, is reset or is
+replayed while it holds a record; a reservation passed to a waiter whose own
+op is in flight; a holder that parks on its own region's slot; a sweep
+holder; two releases in consecutive cycles; the waiter queue full (112
+records for 96 trackers and 16 sweep sets); four holders all waiting for a
+slot; a mode change while reads wait; the waiting bound recomputed from its
+terms; a discarded early memory read and its re-read on one tag, a response
+after the tracker is freed, a writeback's memory write in flight and the
+blocked-line table full; the 16-cycle and 24-cycle arbiter bounds, ops passing
+to other banks and the write-buffer reserves; no loss or duplication in the
+five-entry local queue; and the requester's registered free, fill, response
+and writeback-search picks. One case was left undecided: a writeback search
+that finds a tracker after its WbGo would give dirty data twice, but no
+message sequence that reaches it was found, because the home serializes the
+line.
