@@ -2128,7 +2128,7 @@ hit each point. The table gives the tests of the final run that hit it.
    * - ``reservation_assigned``
      - A pending or free reservation is given to the oldest waiter of a set
        without one
-     - ``rfa/random_starve``
+     - ``rfa/rsv_take_order``, ``rfa/random_starve``
 
 The error kinds were first a covergroup bound to ``aeg_cfg``. Under Verilator
 a covergroup bin has a single entry in the database for every instance of the
