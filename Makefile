@@ -34,12 +34,14 @@ lint:
 
 # self-checking unit and top-level tests, fixed seeds
 # the benches are built before the runs, so no test's time limit covers a build
+# the limit per test is 20 minutes, because the four-bridge target runs take
+# over 10 minutes on a loaded machine
 test:
 ifeq ($(SIM),verilator)
 	for bench in $$(awk '$$1 !~ /^#/ && NF { print $$1 }' $(TESTS) | sort -u); do \
 	  $(SIM_SCRIPT) $$bench --build 0 || exit 1; done
 endif
-	dv/run_tests.sh $(SIM_SCRIPT) $(TESTS) $(FILTER)
+	TEST_TIMEOUT=$${TEST_TIMEOUT:-1200} dv/run_tests.sh $(SIM_SCRIPT) $(TESTS) $(FILTER)
 
 # one test at a time: make run BENCH=top T=random_2s S=1
 run:
