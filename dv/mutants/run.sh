@@ -27,7 +27,7 @@ run_one() {
 
   local bench=${test%%/*} rest=${test#*/}
   local name=${rest%%/*} seed=${rest#*/}
-  BUILD=$dir/build timeout "${MUTANT_TIMEOUT:-900}" "$dir/${sim}" "$bench" "$name" "$seed" > "$dir/run.log" 2>&1
+  BUILD=$dir/build timeout "${MUTANT_TIMEOUT:-1500}" "$dir/${sim}" "$bench" "$name" "$seed" > "$dir/run.log" 2>&1
   local rc=$?
   if grep -qE "^FAIL |ProcAssertFail|Assertion failed|%Error: .*Assertion" "$dir/run.log"; then
     echo "KILLED m$id $unit $file:$at by $test"
