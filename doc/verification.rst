@@ -2147,8 +2147,10 @@ must complete with no further error and the final memory check.
 Results
 ~~~~~~~
 
-The figures below come from every row of the list for the ``top``, ``rfa``
-and ``hom`` benches (140 rows) except ``search_backpressure``, run under
+The figures below were measured on the design before the timing, set
+reservation and arbiter changes were merged, and come from every row of the
+list for the ``top``, ``rfa`` and ``hom`` benches (140 rows) except
+``search_backpressure``, run under
 Verilator with coverage on a shared 8-core machine, three tests at a time.
 The four ``perf`` rows were not run under coverage. Every row that ran gave the
 same verdict as under the team simulator, and ``link_error_protocol`` passes
