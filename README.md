@@ -179,32 +179,31 @@ no negative setup or hold slack at the slow (WC) and fast (BC) corners.
 | `aeg_snp` | 42,512 | 6,747.8 | 137.0 | 56.7 | 629.8 | 12.9 | 0 | 0 |
 | `aeg_biv` | 17,789 | 2,310.7 | 299.0 | 18.5 | 690.1 | 8.1 | 0 | 0 |
 
-`aeg_cfg` and `aeg_biv` were laid out before the last change to `aeg_snp`,
-and no unit was laid out after the last changes to the other units.
+`aeg_cfg` and `aeg_biv` were laid out before the last change to `aeg_snp`.
 On the netlist of `make synth`, the gate-level run of `top/random_2s` (seed
 1, 200 requests per socket, `make gates`) passed with every fill, snoop set
 and memory line checked, and `make xreset` found every valid, ready, `irq`,
 `pready` and `pslverr` output known in each of the 400 cycles after a reset
-from unknown values. Both ran on a netlist of the design before the last
-changes of this release. The equivalence checker proved every unit but
+from unknown values. Both ran on a netlist of the design before this
+release's RTL changes. The equivalence checker proved every unit but
 `aeg_rqt` equal to its RTL when the unit is synthesized alone
 (`make equiv STAGES=1`), and no unit cut from the full netlist.
 
 ## Known issues
 
-- Timing: `make synth` misses 600 MHz at the slow corner. The worst paths
-  are the home's writeback tracker fields, still written in the cycle of the
-  late local arrival (`aeg_hom`, -285.9 ps at seed 0 and -82.5 ps at seed 1),
-  the requester's response pick into its pick register and tracker state
-  through picks (`aeg_rqt`, -187.2 ps), the reservation waiter queue, whose
-  searches fan out to all 112 records (`aeg_rfa`, -183.1 ps at seed 0 and
-  -44.3 ps at seed 1), and in `aeg_lnk` a path from the link's transmit room
-  through the requester's request pick and the local queue into the home and
-  back through the home's ready into a receive queue count. The home's early
-  memory read took the blocked-line search off the `mem_req` path, and the
-  requester's writeback search, fill pick and buffer read address are now
-  registered, but the figures of the changed units moved with the seed as much
-  as with the changes.
+- Timing: `make synth` misses 600 MHz at the slow corner in `aeg_hom`,
+  `aeg_rqt`, `aeg_rfa`, `aeg_lnk` and `aeg_snp` (table above). The paths
+  left on the units' own runs are the home's writeback tracker fields, still
+  written in the cycle of the late local arrival, the requester's response
+  pick into its pick register and tracker state through picks, the
+  reservation waiter queue, whose searches fan out to all 112 records, and in
+  `aeg_lnk` a path from the link's transmit room through the requester's
+  request pick and the local queue into the home and back through the home's
+  ready into a receive queue count. The home's early memory read took the
+  blocked-line search off the `mem_req` path, and the requester's writeback
+  search, fill pick and buffer read address are now registered, but the
+  figures of the changed units moved with the seed as much as with the
+  changes.
 - The mode-change target is missed at a request rate of 40% of cycles. The
   way-mask reduction stopped `llc_req` for 93 cycles on seed 1 (44 at the
   filter enable on the filter changes alone, 76 before them), and a stop of
