@@ -121,7 +121,7 @@ time and `make formal` 510 s with two proofs at a time.
 |---|---|---|---|
 | Local Private miss, `llc_req` handshake to `mem_req` valid | at most 6 cycles | 6 cycles | `make latency` |
 | Lookups per clock, 70% requests and 30% snoops, four sockets | at least 0.85 | 0.974 (seed 1) | `make throughput` |
-| Filtered snoops as a share of broadcast snoops, packet workload | at most 15% | {SR} | `make snoop_ratio` |
+| Filtered snoops as a share of broadcast snoops, packet workload | at most 15% | 10.11% (seed 1) | `make snoop_ratio` |
 | Longest acceptance stop at a mode change, requests in 40% of cycles | at most 32 cycles | missed, 93 cycles at the way-mask reduction (seed 1) | `make mode_stop` |
 | Longest acceptance stop at a mode change, requests in 16% of cycles | at most 32 cycles | 0 cycles (seed 1) | `make mode_stop` |
 | Clock, ASAP7 slow corner | 600 MHz (1,667 ps) | missed, worst setup slack -285.9 ps (worst of seeds 0 and 1) | `make synth` |
