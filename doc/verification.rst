@@ -2147,7 +2147,11 @@ must complete with no further error and the final memory check.
 Results
 ~~~~~~~
 
-The figures below were measured on the design before the timing, set
+On the final design the whole list (177 rows) ran under Verilator with
+coverage in 1,510 s with seven tests at a time, with the same verdict for
+every row as under the team simulator, 99.8% of lines and 99.3% of branches
+(lowest unit ``aeg_lnk``, 98.6% and 97.9%) and every cover point hit. The
+table below was measured earlier, on the design before the timing, set
 reservation and arbiter changes were merged, and come from every row of the
 list for the ``top``, ``rfa`` and ``hom`` benches (140 rows) except
 ``search_backpressure``, run under

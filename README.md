@@ -125,7 +125,7 @@ time and `make formal` 510 s with two proofs at a time.
 | Longest acceptance stop at a mode change, requests in 40% of cycles | at most 32 cycles | missed, 93 cycles at the way-mask reduction (seed 1) | `make mode_stop` |
 | Longest acceptance stop at a mode change, requests in 16% of cycles | at most 32 cycles | 0 cycles (seed 1) | `make mode_stop` |
 | Clock, ASAP7 slow corner | 600 MHz (1,667 ps) | missed, worst setup slack -285.9 ps (worst of seeds 0 and 1) | `make synth` |
-| Line and branch coverage of the RTL | at least 90% per unit | 99.6% of lines and 99.3% of branches, lowest unit `aeg_snp` 95.9% and 96.0% (before the last RTL changes) | `make coverage` |
+| Line and branch coverage of the RTL | at least 90% per unit | 99.8% of lines and 99.3% of branches, lowest unit `aeg_lnk` 98.6% and 97.9% | `make coverage` |
 
 The request rate of the packet workload is the test's own choice, because
 the specification gives none, and `doc/verification.rst` derives the 16% rate
@@ -152,11 +152,22 @@ gave 483,026 and 483,102 cells and a total negative slack of -63,240.7 ps
 | `aeg_cfg` | 213.0 | 0 | 221.2 | 0 | 2,123 |
 | top-level glue | | | | | 243 |
 
-The coverage figures come from the test list on the design before the
-merge of this release's timing, reservation and arbiter changes, without the
-four target tests and `top/search_backpressure`. All 28 cover points of the
-test plan were hit then. The three cover points of a reservation passed on
-or assigned were added after that run (`doc/verification.rst`).
+`make coverage` ran the whole list (177 rows) under Verilator on this design
+with seven tests at a time in 1,510 s, builds included. Every row gave the
+same verdict as under the team simulator, and all 31 cover points of the test
+plan were hit.
+
+| Unit | Lines | Branches |
+|---|---|---|
+| `aeg_biv` | 224 of 224 | 84 of 84 |
+| `aeg_cfg` | 201 of 201 | 87 of 87 |
+| `aeg_hom` | 519 of 519 | 240 of 242 |
+| `aeg_lnk` | 417 of 423 | 188 of 192 |
+| `aeg_rfa` | 694 of 694 | 232 of 235 |
+| `aeg_rqt` | 750 of 750 | 357 of 357 |
+| `aeg_rse` | 88 of 88 | 33 of 33 |
+| `aeg_snp` | 199 of 199 | 100 of 100 |
+| library and include files | 68 of 68 | 22 of 22 |
 
 `make formal` proves nine properties of the link queues, credit counters, blocked-line
 order, tracker pool and filter arbiter with SymbiYosys, each also run as a
