@@ -113,7 +113,8 @@ runs, are listed in `tools/README.rst`.
 
 The CI command was not timed as a whole on this design. On a shared, loaded
 8-core machine the test list took about 50 minutes with six tests at a
-time and `make formal` 510 s with two proofs at a time.
+time, `make formal` 510 s with two proofs at a time, and `make coverage`
+1,510 s with seven tests at a time once the machine was quiet.
 
 ## Measured results
 
