@@ -629,6 +629,20 @@ writebacks, so an eviction can always be accepted while reads fill the pool.
 Snoops
 ~~~~~~
 
+The home sends the snoop of a read as one message to each socket of the
+read's snoop set, its own socket included when named. The copies are
+independent. They may leave in the same cycle or in any order, and a copy
+whose destination has no queue room or no credit holds back neither the other
+copies of that read nor the snoops of other reads to other sockets. The home
+sends each copy exactly once, and never to a socket outside the set. The
+completion waits for the responses of every copy.
+
+SNP messages between two sockets stay in order, as every class does, so the
+snoops from one home reach one socket in the order that the home sent them.
+The home chooses that order among its reads freely. Two reads of one line are
+never snooped at the same time, because the second read is snooped only after
+the first has released the line.
+
 A snoop arriving at a socket looks up its region. The snoop records its
 requester socket in the entry (Private becomes Shared). If the filter says the
 LLC may hold the line (presence bit, or the bit of a back-invalidation slot
@@ -891,6 +905,9 @@ Where requests meet
    * - Two reads of one line at the home
      - Served one after the other in arrival order at the home. The second is
        snooped after the first has released the line.
+   * - Snoops of one read to several sockets
+     - Sent independently, in the same cycle or in any order. A destination
+       without room or credit delays only its own copy.
    * - A read and a writeback of one line at the home
      - Served in arrival order. A WbReq that waits behind a read may lose its
        data to that read's snoop, and its WbData is then cancelled.
@@ -1114,7 +1131,8 @@ Each event counter is a 32-bit read-only register that is cleared by reset,
 adds one per event and wraps to 0 after 0xFFFFFFFF. Every other address from
 0x134 to 0x1FF is unmapped. An event is registered once before it reaches its
 counter, so an event in cycle t is included in a read whose access phase is in
-cycle t+2 or later. No counter sees more than one event per cycle.
+cycle t+2 or later. CNT_HOME_SNOOP adds the number of its events in a
+cycle, up to four, and no other counter sees more than one event per cycle.
 
 The events are defined on the result bus and the channels of the unit
 interfaces, where a transfer is a cycle with valid and ready both high. A read
@@ -1147,8 +1165,9 @@ killed in P1.
    * - CNT_WRITEBACK
      - A transfer on ``llc_wb`` with opcode WbDirty
    * - CNT_HOME_SNOOP
-     - A transfer on ``hom_snp``, one per snooped socket, the home's own
-       socket included
+     - A transfer on any ``hom_snp[d]``, one per snooped socket, the home's
+       own socket included. Transfers on several channels in one cycle each
+       count.
    * - CNT_UNSNOOPED
      - A transfer on ``rqt_req`` of RdShared or RdOwn whose set field is zero
    * - CNT_REPLAY
@@ -1368,9 +1387,10 @@ home in the cycle it is offered.
    * - ``lnk_hom`` (``_msg``, ``_src``, ``_data``)
      - ``aeg_lnk`` to ``aeg_hom``
      - SnpRsp, SnpData, CompAck, WbData
-   * - ``hom_snp`` (``_msg``, ``_dst``)
+   * - ``hom_snp[d]`` (``_msg``)
      - ``aeg_hom`` to ``aeg_lnk``
-     - SnpShared, SnpInv, one message per snooped socket
+     - SnpShared, SnpInv to socket d, one channel per socket (Home snoop
+       channels)
    * - ``hom_rsp`` (``_msg``, ``_dst``, ``_data``)
      - ``aeg_hom`` to ``aeg_lnk``
      - CompData, WbGo
@@ -1384,6 +1404,34 @@ home in the cycle it is offered.
 
 ``rqt_in_ready`` and ``hom_in_ready`` are high whenever the unit is out of reset
 and initialized, because RSP and DAT messages are always sinkable.
+
+Home snoop channels
+~~~~~~~~~~~~~~~~~~~
+
+``aeg_hom`` has one snoop channel for each socket d, with its own valid
+(bit d of ``hom_snp_valid``), message (bits [80d+79:80d] of ``hom_snp_msg``)
+and ready (bit d of ``lnk_snp_ready``). A transfer on channel d is one snoop
+to socket d. The channels are independent, so several may transfer in one
+cycle, and a channel whose ready stays low holds back only its own snoops.
+Each channel carries at most one message per cycle and keeps its valid and
+message stable until the transfer.
+
+.. list-table:: Home snoop channel ready
+   :header-rows: 1
+
+   * - Destination
+     - ``lnk_snp_ready[d]``
+   * - A remote socket
+     - The SNP transmit queue of that socket's link port has a free entry.
+       Credits are taken when a message leaves that queue for a header flit.
+   * - This socket
+     - ``snp_in_ready`` of this home's snoop queue head in ``aeg_snp``. The
+       message is looped back to ``lnk_snp[d]`` with no register.
+
+A snoop transfers on channel d only for a read that owns its line and names d
+in its snoop set, once per read and socket. The message is the same on every
+channel of one read: opcode SnpShared or SnpInv, the line address, the home
+tracker in hid and the requester socket in soc.
 
 Request room
 ~~~~~~~~~~~~
@@ -1420,7 +1468,7 @@ changes. When several units report in one cycle, ``aeg_cfg`` captures the
 link's first, then the home's, then the requester's.
 
 At the home, a read tracker waits for one response from each socket that it
-snoops, from the transfer of that snoop on ``hom_snp`` until the response
+snoops, from the transfer of that snoop on ``hom_snp[d]`` until the response
 arrives. A blocked-line entry waits for CompAck from the cycle after the transfer of
 its CompData on ``hom_rsp`` until CompAck arrives, and a writeback tracker waits
 for WbData from the transfer of its WbGo until WbData arrives. Writeback
