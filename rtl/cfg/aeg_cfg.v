@@ -72,8 +72,8 @@ module aeg_cfg (
     input wire llc_wb_valid,
     input wire llc_wb_ready,
     input wire llc_wb_opc,
-    input wire hom_snp_valid,
-    input wire lnk_snp_ready,
+    input wire [3:0] hom_snp_valid,
+    input wire [3:0] lnk_snp_ready,
     input wire rqt_req_valid,
     input wire lnk_req_ready,
     input wire [79:0] rqt_req_msg

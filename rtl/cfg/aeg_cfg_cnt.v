@@ -22,8 +22,8 @@ module aeg_cfg_cnt (
     input wire llc_wb_opc,
 
     // message channels
-    input wire hom_snp_valid,
-    input wire lnk_snp_ready,
+    input wire [3:0] hom_snp_valid,
+    input wire [3:0] lnk_snp_ready,
     input wire rqt_req_valid,
     input wire lnk_req_ready,
     // only the opcode, snoop set and flag of a request are counted
@@ -94,7 +94,7 @@ module aeg_cfg_cnt (
     event_now[EV_VICTIM] = rfa_res_vic_valid;
     event_now[EV_BACKINV] = binv_fire;
     event_now[EV_WRITEBACK] = llc_wb_valid && llc_wb_ready && (llc_wb_opc == AEG_LLC_WB_DIRTY);
-    event_now[EV_HOME_SNOOP] = hom_snp_valid && lnk_snp_ready;
+    event_now[EV_HOME_SNOOP] = |(hom_snp_valid & lnk_snp_ready);
     event_now[EV_UNSNOOPED] = req_fire && (req_sset == {AEG_SOCKS{1'b0}});
     event_now[EV_REPLAY] = req_fire && rqt_req_msg[AEG_MSG_FLG];
     event_now[EV_SNOOP_NO_LLC] = rfa_res_valid && res_snoop && !rfa_res_line_pres;
@@ -102,18 +102,27 @@ module aeg_cfg_cnt (
     event_now[EV_SWEEP] = cnt_sweep_start;
   end
 
+  // the home sends snoops on one channel per socket, up to four in a cycle
+  localparam SNOOPS_W = 3;
+  wire [AEG_SOCKS-1:0] home_snoop_fire = hom_snp_valid & lnk_snp_ready;
+  wire [SNOOPS_W-1:0] home_snoops = {2'd0, home_snoop_fire[0]} + {2'd0, home_snoop_fire[1]} +
+      {2'd0, home_snoop_fire[2]} + {2'd0, home_snoop_fire[3]};
+
   // event pulses, registered ahead of the counters
   reg [EV_N-1:0] event_q;
+  reg [SNOOPS_W-1:0] home_snoops_q;
   reg to_llc_q;
   reg rsp_taken_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       event_q <= {EV_N{1'b0}};
+      home_snoops_q <= {SNOOPS_W{1'b0}};
       to_llc_q <= 1'b0;
       rsp_taken_q <= 1'b0;
     end else begin
       event_q <= event_now;
+      home_snoops_q <= home_snoops;
       to_llc_q <= res_to_llc;
       rsp_taken_q <= llc_rsp_fire;
     end
@@ -130,10 +139,11 @@ module aeg_cfg_cnt (
       end
     end else begin
       for (e = 0; e < EV_N; e = e + 1) begin
-        if (event_q[e]) begin
+        if (event_q[e] && (e != EV_HOME_SNOOP)) begin
           count_q[e] <= count_q[e] + {{(CNT_W - 1) {1'b0}}, 1'b1};
         end
       end
+      count_q[EV_HOME_SNOOP] <= count_q[EV_HOME_SNOOP] + {{(CNT_W - SNOOPS_W) {1'b0}}, home_snoops_q};
     end
   end
 

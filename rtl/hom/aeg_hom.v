@@ -22,11 +22,10 @@ module aeg_hom (
     input wire [1:0] lnk_hom_src,
     input wire [511:0] lnk_hom_data,
 
-    // snoops
-    output wire hom_snp_valid,
-    input wire lnk_snp_ready,
-    output wire [79:0] hom_snp_msg,
-    output wire [1:0] hom_snp_dst,
+    // snoops, destination socket d on bit d and bits [80*d +: 80]
+    output wire [  3:0] hom_snp_valid,
+    input  wire [  3:0] lnk_snp_ready,
+    output wire [319:0] hom_snp_msg,
 
     // completions and writeback grants
     output wire hom_rsp_valid,
@@ -131,6 +130,7 @@ module aeg_hom (
 
   integer t;
   integer w;
+  integer d;
 
   // flat views of the tracker fields, tracker t in each field's slice t
   wire [RD_N*SRC_N-1:0] rd_todo_flat;
@@ -492,8 +492,7 @@ module aeg_hom (
 
   // snoop and completion messages
   reg [RD_N-1:0] cmp_cand;
-  wire snp_load;
-  wire [RD_N-1:0] snp_hot;
+  wire [SRC_N*RD_N-1:0] snp_take_flat;
   wire cf_want;
   wire cf_issue;
   wire [TRK_W-1:0] cmp_trk;
@@ -525,8 +524,7 @@ module aeg_hom (
       .cmp_trk(cmp_trk),
       .cf_issue(cf_issue),
       .buf_rdata(buf_rdata),
-      .snp_load(snp_load),
-      .snp_hot(snp_hot),
+      .snp_take_flat(snp_take_flat),
       .go_load(go_load),
       .go_wb(go_wb),
       .rsp_comp_fire(rsp_comp_fire),
@@ -534,7 +532,6 @@ module aeg_hom (
       .hom_snp_valid(hom_snp_valid),
       .lnk_snp_ready(lnk_snp_ready),
       .hom_snp_msg(hom_snp_msg),
-      .hom_snp_dst(hom_snp_dst),
       .hom_rsp_valid(hom_rsp_valid),
       .lnk_hom_rsp_ready(lnk_hom_rsp_ready),
       .hom_rsp_msg(hom_rsp_msg),
@@ -688,10 +685,12 @@ module aeg_hom (
         end
       end
 
-      // snoop sent to the lowest socket on the list
+      // snoop copies in the pick registers, one socket each
       for (t = 0; t < RD_N; t = t + 1) begin
-        if (snp_load & snp_hot[t]) begin
-          rd_todo_q[t] <= rd_todo_q[t] & (rd_todo_q[t] - {{(SRC_N - 1) {1'b0}}, 1'b1});
+        for (d = 0; d < SRC_N; d = d + 1) begin
+          if (snp_take_flat[d*RD_N+t]) begin
+            rd_todo_q[t][d] <= 1'b0;
+          end
         end
       end
 

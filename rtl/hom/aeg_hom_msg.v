@@ -24,19 +24,17 @@ module aeg_hom_msg (
     input wire cf_issue,
     input wire [511:0] buf_rdata,
 
-    // tracker events
-    output wire snp_load,
-    output wire [47:0] snp_hot,
+    // tracker events, snoop copies taken per destination socket d in slice d
+    output wire [4*48-1:0] snp_take_flat,
     output wire go_load,
     output wire [3:0] go_wb,
     output wire rsp_comp_fire,
     output reg [5:0] rsp_trk_q,
 
-    // snoops
-    output wire hom_snp_valid,
-    input wire lnk_snp_ready,
-    output wire [79:0] hom_snp_msg,
-    output wire [1:0] hom_snp_dst,
+    // snoops, destination socket d on bit d and message slice d
+    output wire [3:0] hom_snp_valid,
+    input wire [3:0] lnk_snp_ready,
+    output wire [4*80-1:0] hom_snp_msg,
 
     // completions and writeback grants
     output wire hom_rsp_valid,
@@ -66,8 +64,6 @@ module aeg_hom_msg (
 
   // writeback tracker w is tracker 48 + w
   localparam [1:0] WB_TOP = 2'b11;
-
-  integer t;
 
   // unpacked views, read fields padded to every tracker number
   wire [SRC_N-1:0] rd_todo[0:TRK_N-1];
@@ -106,75 +102,117 @@ module aeg_hom_msg (
     end
   endgenerate
 
-  // snoop output
-  // the choice does not wait for the ready, which comes late from the
-  // local snoop responder, and only the load depends on it
-  reg snp_valid_q;
-  reg [MSG_W-1:0] snp_msg_q;
-  reg [SRC_W-1:0] snp_dst_q;
-  reg [RD_N-1:0] snp_cand;
-  wire snp_any;
-  reg [MSG_W-1:0] snp_msg;
-  wire snp_free = ~snp_valid_q | lnk_snp_ready;
+  // snoop output, one pick, pick register, output register and skid per
+  // destination socket
+  // pick and skid state, read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SRC_N-1:0] snp_pick_valid;
+  wire [SRC_N*TRK_W-1:0] snp_pick_trk_flat;
+  wire [SRC_N-1:0] snp_skid_valid;
+  wire [SRC_N-1:0] snp_send;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  always @* begin
-    for (t = 0; t < RD_N; t = t + 1) begin
-      snp_cand[t] = |rd_todo[t];
-    end
-  end
+  genvar d;
+  generate
+    for (d = 0; d < SRC_N; d = d + 1) begin : g_dst
+      reg pick_valid_q;
+      reg [RD_N-1:0] pick_hot_q;
+      reg [TRK_W-1:0] pick_trk_q;
+      reg out_valid_q;
+      reg [MSG_W-1:0] out_msg_q;
+      reg skid_valid_q;
+      reg [MSG_W-1:0] skid_msg_q;
+      reg [RD_N-1:0] cand;
+      reg [MSG_W-1:0] msg;
+      wire any;
+      wire [TRK_W-1:0] pick_trk;
+      wire [RD_N-1:0] pick_hot;
+      integer k;
 
-  // the index builds the message, and the one-hot grant clears the sent
-  // socket at the tracker without a decode, which keeps the index encode out
-  // of the loop from the list to the pick and back
-  wire [TRK_W-1:0] snp_trk;
-  reg [SRC_W-1:0] snp_dst;
-
-  aeg_rr_pick #(
-      .N(RD_N),
-      .W(TRK_W)
-  ) u_snp_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(snp_cand),
-      .advance(snp_free),
-      .any(snp_any),
-      .idx(snp_trk),
-      .onehot(snp_hot)
-  );
-
-  always @* begin
-    snp_dst = {SRC_W{1'b0}};
-    for (t = SRC_N - 1; t >= 0; t = t - 1) begin
-      if (rd_todo[snp_trk][t]) begin
-        snp_dst = t[SRC_W-1:0];
+      // the tracker in the pick register has its list bit cleared only at
+      // the end of this cycle, so it is left out here
+      always @* begin
+        for (k = 0; k < RD_N; k = k + 1) begin
+          cand[k] = rd_todo[k][d] & ~pick_hot_q[k];
+        end
       end
-    end
-    snp_msg = {MSG_W{1'b0}};
-    snp_msg[AEG_MSG_VLD] = 1'b1;
-    snp_msg[AEG_MSG_OPC_LSB+:AEG_OPC_W] = rd_own_all[snp_trk] ? AEG_MSG_SNP_INV : AEG_MSG_SNP_SHARED;
-    snp_msg[AEG_MSG_ADDR_LSB+:LINE_W] = trk_addr[snp_trk];
-    snp_msg[AEG_MSG_HID_LSB+:TRK_W] = snp_trk;
-    snp_msg[AEG_MSG_SOC_LSB+:SRC_W] = rd_soc[snp_trk];
-  end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      snp_valid_q <= 1'b0;
-      snp_msg_q   <= {MSG_W{1'b0}};
-      snp_dst_q   <= {SRC_W{1'b0}};
-    end else if (snp_free) begin
-      snp_valid_q <= snp_any;
-      if (snp_any) begin
-        snp_msg_q <= snp_msg;
-        snp_dst_q <= snp_dst;
+      // the pick register moves on whenever the skid is empty, so neither the
+      // pick nor the tracker lists wait for the late ready
+      wire send = pick_valid_q & ~skid_valid_q;
+      wire pick_open = ~pick_valid_q | ~skid_valid_q;
+
+      aeg_rr_pick #(
+          .N(RD_N),
+          .W(TRK_W)
+      ) u_pick (
+          .clk(clk),
+          .rst_n(rst_n),
+          .req(cand),
+          .advance(pick_open),
+          .any(any),
+          .idx(pick_trk),
+          .onehot(pick_hot)
+      );
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          pick_valid_q <= 1'b0;
+          pick_hot_q   <= {RD_N{1'b0}};
+          pick_trk_q   <= {TRK_W{1'b0}};
+        end else if (pick_open) begin
+          pick_valid_q <= any;
+          pick_hot_q   <= pick_hot;
+          pick_trk_q   <= pick_trk;
+        end
       end
-    end
-  end
 
-  assign hom_snp_valid = snp_valid_q;
-  assign hom_snp_msg   = snp_msg_q;
-  assign hom_snp_dst   = snp_dst_q;
-  assign snp_load      = snp_any & snp_free;
+      // message from the registered tracker number
+      always @* begin
+        msg = {MSG_W{1'b0}};
+        msg[AEG_MSG_VLD] = 1'b1;
+        msg[AEG_MSG_OPC_LSB+:AEG_OPC_W] = rd_own_all[pick_trk_q] ? AEG_MSG_SNP_INV : AEG_MSG_SNP_SHARED;
+        msg[AEG_MSG_ADDR_LSB+:LINE_W] = trk_addr[pick_trk_q];
+        msg[AEG_MSG_HID_LSB+:TRK_W] = pick_trk_q;
+        msg[AEG_MSG_SOC_LSB+:SRC_W] = rd_soc[pick_trk_q];
+      end
+
+      // output register and skid, the late ready steers only these
+      wire out_open = ~out_valid_q | lnk_snp_ready[d];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          out_valid_q  <= 1'b0;
+          out_msg_q    <= {MSG_W{1'b0}};
+          skid_valid_q <= 1'b0;
+        end else if (out_open) begin
+          out_valid_q  <= skid_valid_q | send;
+          skid_valid_q <= 1'b0;
+          if (skid_valid_q) begin
+            out_msg_q <= skid_msg_q;
+          end else if (send) begin
+            out_msg_q <= msg;
+          end
+        end else if (send) begin
+          skid_valid_q <= 1'b1;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!out_open && send) begin
+          skid_msg_q <= msg;
+        end
+      end
+
+      assign hom_snp_valid[d] = out_valid_q;
+      assign hom_snp_msg[d*MSG_W+:MSG_W] = out_msg_q;
+      assign snp_take_flat[d*RD_N+:RD_N] = pick_hot_q;
+      assign snp_pick_valid[d] = pick_valid_q;
+      assign snp_pick_trk_flat[d*TRK_W+:TRK_W] = pick_trk_q;
+      assign snp_skid_valid[d] = skid_valid_q;
+      assign snp_send[d] = send;
+    end
+  endgenerate
 
   // completion and grant output
   reg rsp_valid_q;

@@ -10,10 +10,9 @@ module aeg_hom_sva (
     input logic [3:0] hom_wb_ready,
     input logic hom_in_ready,
 
-    input logic hom_snp_valid,
-    input logic lnk_snp_ready,
-    input logic [79:0] hom_snp_msg,
-    input logic [1:0] hom_snp_dst,
+    input logic [3:0] hom_snp_valid,
+    input logic [3:0] lnk_snp_ready,
+    input logic [319:0] hom_snp_msg,
     input logic hom_rsp_valid,
     input logic lnk_hom_rsp_ready,
     input logic [79:0] hom_rsp_msg,
@@ -43,6 +42,11 @@ module aeg_hom_sva (
     input logic [5:0] in_hid,
     input logic [1:0] in_src_q,
     input logic [47:0] rd_live_q,
+    input logic [47:0] rd_ser_q,
+    input logic [47:0] rd_own,
+    input logic [1:0] rd_soc_q[48],
+    input logic [3:0] rd_sset_q[48],
+    input logic [47:0] rd_done,
     input logic [47:0] rd_wait_q,
     input logic [47:0] rd_dirty_q,
     input logic [47:0] rd_mout_q,
@@ -76,9 +80,16 @@ module aeg_hom_sva (
     input logic [5:0] comp_blt_q
 );
 
+  // shared constants, most of them unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "aeg_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
   localparam RD_N = 48;
   localparam WB_N = 16;
   localparam BLT_N = 64;
+  localparam SOCKS = 4;
+  localparam MSG_W = 80;
 
   // holders of a line that no longer wait for it, a read that owned its
   // line on arrival still shows its arrival wait for two cycles
@@ -117,13 +128,81 @@ module aeg_hom_sva (
   end
 
   // handshakes
-  a_snp_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      hom_snp_valid && !lnk_snp_ready |=> hom_snp_valid && $stable(
-      hom_snp_msg
-  ) && $stable(
-      hom_snp_dst
-  ));
+  // copies of a read sent on each channel since its tracker took the line
+  logic [SOCKS-1:0] snp_sent_q[RD_N];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int t = 0; t < RD_N; t++) snp_sent_q[t] <= '0;
+    end else begin
+      for (int t = 0; t < RD_N; t++) begin
+        if (rd_done[t]) snp_sent_q[t] <= '0;
+      end
+      for (int d = 0; d < SOCKS; d++) begin
+        if (hom_snp_valid[d] && lnk_snp_ready[d]) begin
+          snp_sent_q[hom_snp_msg[d*MSG_W+AEG_MSG_HID_LSB+:6]][d] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  generate
+    for (genvar d = 0; d < SOCKS; d++) begin : g_snp
+      wire [MSG_W-1:0] msg = hom_snp_msg[d*MSG_W+:MSG_W];
+      wire [5:0] hid = msg[AEG_MSG_HID_LSB+:6];
+      wire [5:0] pick_trk = u_msg.snp_pick_trk_flat[d*6+:6];
+
+      a_snp_stable :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          hom_snp_valid[d] && !lnk_snp_ready[d] |=> hom_snp_valid[d] && $stable(
+          msg
+      ));
+
+      // a copy names a serialized read that has d in its set and waits for it
+      a_snp_owner :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          hom_snp_valid[d] |-> hid < 6'd48 && rd_live_q[hid] && rd_ser_q[hid] && rd_sset_q[hid][d]
+          && rd_pend_q[hid][d] && !rd_todo_q[hid][d]);
+
+      a_snp_fields :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          hom_snp_valid[d] |-> msg[AEG_MSG_VLD] && msg[AEG_MSG_ADDR_LSB+:42] == trk_addr_q[hid]
+          && msg[AEG_MSG_SOC_LSB+:2] == rd_soc_q[hid]
+          && msg[AEG_MSG_OPC_LSB+:4] == (rd_own[hid] ? AEG_MSG_SNP_INV : AEG_MSG_SNP_SHARED));
+
+      // each copy is sent once
+      a_snp_once :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          hom_snp_valid[d] && lnk_snp_ready[d] |-> !snp_sent_q[hid][d]);
+
+      // the pick register holds a copy that is still to be sent
+      a_snp_pick_owner :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          u_msg.snp_pick_valid[d] |-> pick_trk < 6'd48 && rd_live_q[pick_trk] && rd_ser_q[pick_trk]
+          && rd_pend_q[pick_trk][d] && !snp_sent_q[pick_trk][d]);
+
+      a_snp_pick_hot :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          u_msg.snp_take_flat[d*RD_N+:RD_N] == (u_msg.snp_pick_valid[d] ? (48'd1 << pick_trk) : 48'd0));
+
+      a_snp_skid :
+      assert property (@(posedge clk) disable iff (!rst_n) u_msg.snp_skid_valid[d] |-> hom_snp_valid[d]);
+
+      // a copy sent into a held output waits in the skid
+      a_snp_skid_fill :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          u_msg.snp_send[d] && hom_snp_valid[d] && !lnk_snp_ready[d] |=> u_msg.snp_skid_valid[d]);
+    end
+  endgenerate
+
+  // a read leaves its tracker with every copy of its set sent exactly once
+  generate
+    for (genvar t = 0; t < RD_N; t++) begin : g_snp_all
+      a_snp_all_sent :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rd_done[t] && rd_ser_q[t] |-> snp_sent_q[t] == rd_sset_q[t]);
+    end
+  endgenerate
 
   a_rsp_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

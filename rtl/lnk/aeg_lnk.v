@@ -42,10 +42,9 @@ module aeg_lnk (
     output wire [79:0] lnk_hom_msg,
     output wire [1:0] lnk_hom_src,
     output wire [511:0] lnk_hom_data,
-    input wire hom_snp_valid,
-    output wire lnk_snp_ready,
-    input wire [79:0] hom_snp_msg,
-    input wire [1:0] hom_snp_dst,
+    input wire [3:0] hom_snp_valid,
+    output wire [3:0] lnk_snp_ready,
+    input wire [319:0] hom_snp_msg,
     input wire hom_rsp_valid,
     output wire lnk_hom_rsp_ready,
     input wire [79:0] hom_rsp_msg,
@@ -149,8 +148,6 @@ module aeg_lnk (
   wire req_local = rqt_req_dst == socket_id;
   wire [1:0] req_port = port_of(rqt_req_dst, socket_id);
   wire req_is_wb = rqt_req_msg[AEG_MSG_OPC_LSB+:AEG_OPC_W] == AEG_MSG_WB_REQ;
-  wire snp_local = hom_snp_dst == socket_id;
-  wire [1:0] snp_port = port_of(hom_snp_dst, socket_id);
 
   wire [UNITS-1:0] rsp_valid = {snp_rsp_valid, hom_rsp_valid, rqt_rsp_valid};
   wire [UNITS*AEG_SOCK_W-1:0] rsp_dst = {snp_rsp_dst, hom_rsp_dst, rqt_rsp_dst};
@@ -193,7 +190,9 @@ module aeg_lnk (
 
       wire rd_push = rqt_req_valid && !req_local && (req_port == p) && !req_is_wb && tx_rd_ready[p];
       wire wb_push = rqt_req_valid && !req_local && (req_port == p) && req_is_wb && tx_wb_ready[p];
-      wire snp_push = hom_snp_valid && !snp_local && (snp_port == p) && tx_snp_ready[p];
+      // the home's snoop channel of the peer socket feeds this port alone
+      wire snp_push = hom_snp_valid[peer] && tx_snp_ready[p];
+      wire [AEG_MSG_W-1:0] snp_msg = hom_snp_msg[peer*AEG_MSG_W+:AEG_MSG_W];
 
       assign rx_rd_pop[p]  = rx_rd_valid[p] && hom_rd_ready[peer];
       assign rx_wb_pop[p]  = rx_wb_valid[p] && hom_wb_ready[peer];
@@ -211,7 +210,7 @@ module aeg_lnk (
           .rd_ready(tx_rd_ready[p]),
           .wb_ready(tx_wb_ready[p]),
           .snp_push(snp_push),
-          .snp_msg(hom_snp_msg),
+          .snp_msg(snp_msg),
           .snp_ready(tx_snp_ready[p]),
           .rsp_offer(to_port & ~rsp_is_data),
           .rsp_grant(tx_rsp_grant[p*UNITS+:UNITS]),
@@ -335,27 +334,28 @@ module aeg_lnk (
           above ? rx_wb_valid[HIGH_PORT] : rx_wb_valid[LOW_PORT];
       assign lnk_hom_wb_msg[s*AEG_MSG_W+:AEG_MSG_W] = self ? local_wb_msg :
           above ? wb_high : wb_low;
-      assign lnk_snp_valid[s] = self ? (hom_snp_valid && snp_local) :
+      assign lnk_snp_valid[s] = self ? hom_snp_valid[s] :
           above ? rx_snp_valid[HIGH_PORT] : rx_snp_valid[LOW_PORT];
-      assign lnk_snp_msg[s*AEG_MSG_W+:AEG_MSG_W] = self ? hom_snp_msg :
+      assign lnk_snp_msg[s*AEG_MSG_W+:AEG_MSG_W] = self ? hom_snp_msg[s*AEG_MSG_W+:AEG_MSG_W] :
           above ? snp_high : snp_low;
+
+      // snoop channel ready of the home, per destination socket
+      assign lnk_snp_ready[s] = self ? snp_in_ready[s] :
+          above ? tx_snp_ready[HIGH_PORT] : tx_snp_ready[LOW_PORT];
     end
   endgenerate
 
   // ready of a remote destination, one-hot over the ports
   wire [AEG_PORTS-1:0] req_port_hot;
-  wire [AEG_PORTS-1:0] snp_port_hot;
 
   generate
     for (p = 0; p < AEG_PORTS; p = p + 1) begin : g_port_hot
       assign req_port_hot[p] = req_port == p;
-      assign snp_port_hot[p] = snp_port == p;
     end
   endgenerate
 
   assign lnk_req_ready = req_local ? (req_is_wb ? local_wb_room : local_rd_room) :
       |(req_port_hot & (req_is_wb ? tx_wb_ready : tx_rd_ready));
-  assign lnk_snp_ready = snp_local ? snp_in_ready[socket_id] : |(snp_port_hot & tx_snp_ready);
 
   // one response queue per port feeds both merges
   assign rx_hom_valid = rx_rsp_valid & ~rx_rsp_to_rqt;

@@ -216,10 +216,9 @@ module aeg_top (
   wire [AEG_MSG_W-1:0] lnk_hom_msg;
   wire [AEG_SOCK_W-1:0] lnk_hom_src;
   wire [AEG_DATA_W-1:0] lnk_hom_data;
-  wire hom_snp_valid;
-  wire lnk_snp_ready;
-  wire [AEG_MSG_W-1:0] hom_snp_msg;
-  wire [AEG_SOCK_W-1:0] hom_snp_dst;
+  wire [AEG_SOCKS-1:0] hom_snp_valid;
+  wire [AEG_SOCKS-1:0] lnk_snp_ready;
+  wire [AEG_SOCKS*AEG_MSG_W-1:0] hom_snp_msg;
   wire hom_rsp_valid;
   wire lnk_hom_rsp_ready;
   wire [AEG_MSG_W-1:0] hom_rsp_msg;
@@ -579,7 +578,6 @@ module aeg_top (
       .hom_snp_valid(hom_snp_valid),
       .lnk_snp_ready(lnk_snp_ready),
       .hom_snp_msg(hom_snp_msg),
-      .hom_snp_dst(hom_snp_dst),
       .hom_rsp_valid(hom_rsp_valid),
       .lnk_hom_rsp_ready(lnk_hom_rsp_ready),
       .hom_rsp_msg(hom_rsp_msg),
@@ -741,7 +739,6 @@ module aeg_top (
       .hom_snp_valid(hom_snp_valid),
       .lnk_snp_ready(lnk_snp_ready),
       .hom_snp_msg(hom_snp_msg),
-      .hom_snp_dst(hom_snp_dst),
       .hom_rsp_valid(hom_rsp_valid),
       .lnk_hom_rsp_ready(lnk_hom_rsp_ready),
       .hom_rsp_msg(hom_rsp_msg),

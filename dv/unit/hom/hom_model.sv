@@ -34,6 +34,7 @@ package hom_model_pkg;
     logic [511:0] dirty_data;
     bit dirty_seen;
     logic [5:0] snp_hid;
+    longint snp_cycle;
     // memory
     bit mem_read;
     logic [5:0] tag;

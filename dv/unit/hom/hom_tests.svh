@@ -205,6 +205,62 @@
     expect_(n_mem_rd == 44, $sformatf("one kept memory read per completion (%0d)", n_mem_rd));
   endtask
 
+  // one snoop channel held for a long time while the others are always ready.
+  // every read names three sockets, the held one among them for most reads, so
+  // the other copies must leave at once and the reads that avoid the held
+  // socket must complete meanwhile
+  task automatic stall_one(int held, int first, int ready_pct, int bound);
+    int ids[$];
+    int comps;
+    int sent;
+    snp_ready_pct = ready_pct;
+    snp_bound = bound;
+    @(negedge clk);
+    snp_stall = 4'b1 << held;
+    sent = n_snp_dst[held];
+    comps = n_comp;
+    for (int n = 0; n < 36; n++) begin
+      int src;
+      logic [3:0] sset;
+      src = (held + 1 + n % 3) % 4;
+      // every fourth read leaves the held socket out of its set
+      sset = (n % 4 == 3) ? ~(4'b1 << held) : 4'b1111;
+      ids.push_back(push_req(src, n % 2 ? K_RD_OWN : K_RD_SHARED, L(first + n), sset, -1, 4'(rnd()), 4'(rnd())));
+    end
+    wait_cycles(1500);
+    expect_(n_snp_dst[held] == sent, $sformatf("no snoop to the held socket %0d (%0d)", held, n_snp_dst[held] - sent));
+    foreach (ids[i]) begin
+      int id;
+      id = ids[i];
+      if (rq[id].sset[held]) begin
+        expect_(rq[id].phase == S_OWNER && rq[id].snooped == (rq[id].sset & ~snp_stall) && !rq[id].comp_sent,
+                $sformatf("%s holds only its copy to socket %0d (phase %0d snooped %b set %b)", rs(id), held,
+                          rq[id].phase, rq[id].snooped, rq[id].sset));
+      end else begin
+        expect_(rq[id].comp_sent, $sformatf("%s, which does not snoop socket %0d, completed", rs(id), held));
+      end
+    end
+    expect_(n_comp - comps == 9, $sformatf("only the reads without the held socket completed (%0d)", n_comp - comps));
+    // the held copies are past any bound when the channel opens
+    snp_bound = 0;
+    @(negedge clk);
+    snp_stall = '0;
+    drain(5000);
+    expect_(n_comp - comps == 36, $sformatf("every read completed after the release (%0d)", n_comp - comps));
+  endtask
+
+  task automatic t_snoop_stall();
+    int together;
+    // a remote socket held, then the home's own socket, then a remote one
+    // under random readiness of the others
+    stall_one((socket_id + 1) % 4, 1000, 100, 64);
+    together = n_snp_together;
+    expect_(together > 0, "copies of one read left in the same cycle");
+    stall_one(socket_id, 1100, 100, 64);
+    stall_one((socket_id + 2) % 4, 1200, 60, 400);
+    expect_(n_snp == 3 * (27 * 3 + 9 * 2), $sformatf("each copy sent exactly once (%0d snoops)", n_snp));
+  endtask
+
   task automatic t_random(int cycles);
     gen_on = 1;
     wait_cycles(cycles);
@@ -267,6 +323,7 @@
       "pool": t_pool();
       "blt_full": t_blt_full();
       "early_discard": t_early_discard();
+      "snoop_stall": t_snoop_stall();
       "random": t_random(20000);
       "random_conflict": begin
         hot_pct = 85;
@@ -293,6 +350,22 @@
           end
         join
         write_stall = 0;
+      end
+      "random_snoop_stall": begin
+        gen_rate = 40;
+        max_out = 40;
+        fork
+          t_random(20000);
+          repeat (24) begin
+            wait_cycles(urange(200, 600));
+            @(negedge clk);
+            snp_stall = 4'b1 << urange(0, 3);
+            if (chance(30)) snp_stall[urange(0, 3)] = 1'b1;
+            wait_cycles(urange(100, 500));
+            @(negedge clk);
+            snp_stall = '0;
+          end
+        join
       end
       "reset": t_reset();
       "unexpected": t_unexpected(6000, 20);

@@ -23,10 +23,9 @@ module tb_hom;
   logic [79:0] lnk_hom_msg;
   logic [1:0] lnk_hom_src;
   logic [511:0] lnk_hom_data;
-  logic hom_snp_valid;
-  logic lnk_snp_ready;
-  logic [79:0] hom_snp_msg;
-  logic [1:0] hom_snp_dst;
+  logic [3:0] hom_snp_valid;
+  logic [3:0] lnk_snp_ready;
+  logic [319:0] hom_snp_msg;
   logic hom_rsp_valid;
   logic lnk_hom_rsp_ready;
   logic [79:0] hom_rsp_msg;
@@ -66,7 +65,6 @@ module tb_hom;
       .hom_snp_valid(hom_snp_valid),
       .lnk_snp_ready(lnk_snp_ready),
       .hom_snp_msg(hom_snp_msg),
-      .hom_snp_dst(hom_snp_dst),
       .hom_rsp_valid(hom_rsp_valid),
       .lnk_hom_rsp_ready(lnk_hom_rsp_ready),
       .hom_rsp_msg(hom_rsp_msg),
@@ -185,6 +183,9 @@ module tb_hom;
   int mem_lat_max;
   int rsp_ready_pct;
   int snp_ready_pct;
+  logic [3:0] snp_stall;
+  logic [3:0] snp_stall_driven;
+  int snp_bound;
   int mem_ready_pct;
   int cancel_pct;
   bit write_stall;
@@ -205,6 +206,8 @@ module tb_hom;
   int n_wb;
   int n_ser;
   int n_snp;
+  int n_snp_dst[4];
+  int n_snp_together;
   int n_snpdata;
   int n_comp;
   int n_comp_s;
@@ -262,6 +265,7 @@ module tb_hom;
     r.wb_cancel = cancel;
     r.wb_data = rand_line_data();
     r.t_arrive = -1;
+    r.snp_cycle = -1;
     rq.push_back(r);
     if (kind == K_WB) src_wb_q[src].push_back(rq.size() - 1);
     else src_rd_q[src].push_back(rq.size() - 1);
@@ -481,7 +485,7 @@ module tb_hom;
     if (!rst_n) begin
       if (in_reset && (hom_rd_ready != 0 || hom_wb_ready != 0 || hom_in_ready || mem_rsp_ready))
         fail("reset", "ready high in reset");
-      if (in_reset && (hom_snp_valid || hom_rsp_valid || mem_req_valid || hom_err_valid)) fail("reset", "output valid in reset");
+      if (in_reset && (hom_snp_valid != 0 || hom_rsp_valid || mem_req_valid || hom_err_valid)) fail("reset", "output valid in reset");
       in_reset = 1;
       bench_clear();
       cyc++;
@@ -493,7 +497,7 @@ module tb_hom;
     if (!rfa_init_done) begin
       if (hom_rd_ready != 0 || hom_wb_ready != 0 || hom_in_ready || mem_rsp_ready)
         fail("init", "ready high before rfa_init_done");
-      if (hom_snp_valid || hom_rsp_valid || mem_req_valid || hom_err_valid) fail("init", "output valid before rfa_init_done");
+      if (hom_snp_valid != 0 || hom_rsp_valid || mem_req_valid || hom_err_valid) fail("init", "output valid before rfa_init_done");
     end else if (lnk_hom_valid && !hom_in_ready) fail("sink", "hom_in_ready low while a response is offered");
 
     // requests taken into trackers
@@ -536,33 +540,55 @@ module tb_hom;
       end
     end
 
-    // snoops
-    if (hom_snp_valid && lnk_snp_ready) begin
-      logic [41:0] line;
-      int id;
-      int d;
-      line = m_addr(hom_snp_msg);
-      d = hom_snp_dst;
-      n_snp++;
-      if (!owner_of.exists(line) || rq[owner_of[line]].kind == K_WB || rq[owner_of[line]].phase != S_OWNER)
-        fail("snoop", $sformatf("snoop to socket %0d for line %h that no serialized read owns", d, line));
-      else begin
-        id = owner_of[line];
-        chk(m_opc(hom_snp_msg) == (rq[id].kind == K_RD_OWN ? AEG_MSG_SNP_INV : AEG_MSG_SNP_SHARED), "snoop",
-            $sformatf("%s snoop opcode %0d", rs(id), m_opc(hom_snp_msg)));
-        chk(m_soc(hom_snp_msg) == rq[id].src, "snoop", $sformatf("%s snoop soc %0d", rs(id), m_soc(hom_snp_msg)));
-        if (!rq[id].sset[d]) fail("snoop", $sformatf("%s snooped socket %0d outside its set %b", rs(id), d, rq[id].sset));
-        else if (rq[id].snooped[d]) fail("snoop", $sformatf("%s snooped socket %0d twice", rs(id), d));
+    // snoops, one channel per destination socket
+    for (int d = 0; d < 4; d++) begin
+      if (hom_snp_valid[d] && lnk_snp_ready[d]) begin
+        logic [79:0] m;
+        logic [41:0] line;
+        int id;
+        m = hom_snp_msg[80*d+:80];
+        line = m_addr(m);
+        n_snp++;
+        n_snp_dst[d]++;
+        if (snp_stall_driven[d]) fail("snoop.stall", $sformatf("snoop to socket %0d while its channel is stalled", d));
+        if (!owner_of.exists(line) || rq[owner_of[line]].kind == K_WB || rq[owner_of[line]].phase != S_OWNER)
+          fail("snoop", $sformatf("snoop to socket %0d for line %h that no serialized read owns", d, line));
         else begin
-          logic [1:0] st;
-          bit dirty;
-          rq[id].snooped[d] = 1'b1;
-          rq[id].snp_hid = m_hid(hom_snp_msg);
-          dirty = rq[id].dirty_sock == d;
-          st = dirty ? AEG_ST_M : rq[id].rsp_found[d] ? (chance(70) ? AEG_ST_S : AEG_ST_E) : AEG_ST_I;
-          send_home(hold_snoops ? 64'h7FFF_FFFF_FFFF_FFFF : cyc + urange(1, snp_delay_max),
-                    msg(dirty ? AEG_MSG_SNP_DATA : AEG_MSG_SNP_RSP, line, 0, m_hid(hom_snp_msg), 0, 0, st,
-                        rq[id].rsp_pres[d]), d, dirty ? rq[id].dirty_data : 512'(0), id, P_SNPRSP, d);
+          id = owner_of[line];
+          chk(m_opc(m) == (rq[id].kind == K_RD_OWN ? AEG_MSG_SNP_INV : AEG_MSG_SNP_SHARED), "snoop",
+              $sformatf("%s snoop opcode %0d", rs(id), m_opc(m)));
+          chk(m_soc(m) == rq[id].src, "snoop", $sformatf("%s snoop soc %0d", rs(id), m_soc(m)));
+          if (!rq[id].sset[d]) fail("snoop", $sformatf("%s snooped socket %0d outside its set %b", rs(id), d, rq[id].sset));
+          else if (rq[id].snooped[d]) fail("snoop", $sformatf("%s snooped socket %0d twice", rs(id), d));
+          else begin
+            logic [1:0] st;
+            bit dirty;
+            if (rq[id].snp_cycle == cyc) n_snp_together++;
+            rq[id].snp_cycle = cyc;
+            rq[id].snooped[d] = 1'b1;
+            rq[id].snp_hid = m_hid(m);
+            dirty = rq[id].dirty_sock == d;
+            st = dirty ? AEG_ST_M : rq[id].rsp_found[d] ? (chance(70) ? AEG_ST_S : AEG_ST_E) : AEG_ST_I;
+            send_home(hold_snoops ? 64'h7FFF_FFFF_FFFF_FFFF : cyc + urange(1, snp_delay_max),
+                      msg(dirty ? AEG_MSG_SNP_DATA : AEG_MSG_SNP_RSP, line, 0, m_hid(m), 0, 0, st,
+                          rq[id].rsp_pres[d]), d, dirty ? rq[id].dirty_data : 512'(0), id, P_SNPRSP, d);
+          end
+        end
+      end
+    end
+
+    // a copy to a channel that is not stalled leaves within the bound, whatever
+    // the other channels do
+    if (snp_bound > 0) begin
+      foreach (active[i]) begin
+        int id;
+        id = active[i];
+        if (rq[id].kind != K_WB && rq[id].phase == S_OWNER && cyc - rq[id].t_owner > snp_bound) begin
+          logic [3:0] late;
+          late = rq[id].sset & ~rq[id].snooped & ~snp_stall;
+          if (late != 0)
+            fail("snoop.held", $sformatf("%s has copies to %b unsent %0d cycles after it took its line (stalled %b)",
+                                         rs(id), late, cyc - rq[id].t_owner, snp_stall));
         end
       end
     end
@@ -847,7 +873,8 @@ module tb_hom;
 
     mem_ready_rand <= chance(mem_ready_pct);
     write_stall_q <= write_stall;
-    lnk_snp_ready <= chance(snp_ready_pct);
+    snp_stall_driven = snp_stall;
+    for (int d = 0; d < 4; d++) lnk_snp_ready[d] <= !snp_stall[d] && chance(snp_ready_pct);
     lnk_hom_rsp_ready <= chance(rsp_ready_pct) && !stray_hold;
   endtask
 
@@ -879,7 +906,7 @@ module tb_hom;
     lnk_hom_wb_valid <= '0;
     lnk_hom_valid <= 1'b0;
     mem_rsp_valid <= 1'b0;
-    lnk_snp_ready <= 1'b0;
+    lnk_snp_ready <= '0;
     lnk_hom_rsp_ready <= 1'b0;
     mem_ready_rand <= 1'b0;
   endtask
@@ -954,6 +981,9 @@ module tb_hom;
     mem_lat_max = 40;
     rsp_ready_pct = 75;
     snp_ready_pct = 75;
+    snp_stall = '0;
+    snp_stall_driven = '0;
+    snp_bound = 0;
     mem_ready_pct = 75;
     cancel_pct = 25;
     write_stall = 0;
@@ -977,8 +1007,9 @@ module tb_hom;
     if (err_exp.size() > 0) fail("err", $sformatf("%0d stray messages never reported", err_exp.size()));
     if (n_ser - n_ser_base != n_comp - n_comp_base) fail("ser", $sformatf("%0d serialization points for %0d completions", n_ser - n_ser_base, n_comp - n_comp_base));
     if (errors == 0)
-      $display("PASS %s seed=%0d requests=%0d reads=%0d writebacks=%0d ser=%0d snoops=%0d dirty=%0d comps=%0d shared_grants=%0d wbgo=%0d cancelled=%0d mem_reads=%0d early_reads=%0d mem_writes=%0d line_handovers=%0d max_rd_trk=%0d max_wb_trk=%0d wb_taken_rd_full=%0d strays=%0d/%0d/%0d/%0d/%0d reports=%0d cycles=%0d",
-               test_name, seed, n_req, n_rd, n_wb, n_ser, n_snp, n_snpdata, n_comp, n_comp_s, n_wbgo,
+      $display("PASS %s seed=%0d requests=%0d reads=%0d writebacks=%0d ser=%0d snoops=%0d/%0d/%0d/%0d together=%0d dirty=%0d comps=%0d shared_grants=%0d wbgo=%0d cancelled=%0d mem_reads=%0d early_reads=%0d mem_writes=%0d line_handovers=%0d max_rd_trk=%0d max_wb_trk=%0d wb_taken_rd_full=%0d strays=%0d/%0d/%0d/%0d/%0d reports=%0d cycles=%0d",
+               test_name, seed, n_req, n_rd, n_wb, n_ser, n_snp_dst[0], n_snp_dst[1], n_snp_dst[2], n_snp_dst[3],
+               n_snp_together, n_snpdata, n_comp, n_comp_s, n_wbgo,
                n_wbdata_cancel, n_mem_rd, n_mem_early, n_mem_wr, n_conflict_wait, max_rd_busy, max_wb_busy, n_wb_taken_full, n_stray_kind[0], n_stray_kind[1],
                n_stray_kind[2], n_stray_kind[3], n_stray_kind[4], n_err, cyc);
     else begin
