@@ -111,22 +111,28 @@ module fv_hom_blt (
 
   // induction helpers: the tail of the tracked line sits on its newest
   // arrival, and on the predecessor as well in the search cycle
-  wire [79:0] hld_valid = {wb_live, blt_valid_q};
+  // a read's entry and every tail are written one cycle after the arrival
+  // is taken, so those of last cycle's arrivals are counted here as already
+  // written
+  wire [79:0] new_hot = (u_blt.new_valid_q ? 80'(1) << u_blt.new_idx_q : '0) |
+      (u_blt.wb_new_valid_q ? 80'(1) << (7'd64 + 7'(u_blt.wb_new_idx_q)) : '0);
+  wire [79:0] hld_valid = u_sva.hld_valid;
+  wire [79:0] tail = u_blt.tail_q | new_hot;
   wire due = u_sva.rd_due_q || u_sva.wb_due_q || u_sva.wb_same_due_q;
 
   always @* begin
     if (rst_n && u_sva.busy_q) begin
       for (int h = 0; h < 80; h++) begin
-        if (hld_valid[h] && u_blt.tail_q[h] && u_sva.line_of[h] == u_sva.line_q) begin
+        if (hld_valid[h] && tail[h] && u_sva.line_of[h] == u_sva.line_q) begin
           assert ((u_sva.last_vld_q && u_sva.last_q == 7'(h)) || (due && u_sva.due_hit_q[h]) ||
                   (u_sva.wb_same_due_q && h == int'(u_blt.new_idx_q)));
         end
         if (due && u_sva.due_hit_q[h]) begin
-          assert (hld_valid[h] && u_blt.tail_q[h] && u_sva.line_of[h] == u_sva.line_q);
+          assert (hld_valid[h] && tail[h] && u_sva.line_of[h] == u_sva.line_q);
         end
       end
       if (u_sva.last_vld_q) begin
-        assert (hld_valid[u_sva.last_q] && u_blt.tail_q[u_sva.last_q]);
+        assert (hld_valid[u_sva.last_q] && tail[u_sva.last_q]);
         assert (u_sva.line_of[u_sva.last_q] == u_sva.line_q);
       end
     end

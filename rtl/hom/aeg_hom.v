@@ -188,9 +188,28 @@ module aeg_hom (
   wire res_wait;
   wire [HLD_N-1:0] stg_wb_hit;
   wire stg_wb_same;
+  wire [LINE_W-1:0] wb_stg_addr;
+
+  // trackers go live from the arrival stages, so a tracker staged there is
+  // not free for the next arrival, and a staged writeback already holds its
+  // line for the table
+  reg [RD_N-1:0] rd_stg_hot;
+  reg [WB_N-1:0] wb_stg_hot;
+  wire stg_valid_q;
+  wire [TRK_W-1:0] stg_trk_q;
   wire wb_stg_valid;
   wire [WB_W-1:0] wb_stg_idx;
-  wire [LINE_W-1:0] wb_stg_addr;
+
+  always @* begin
+    rd_stg_hot = {RD_N{1'b0}};
+    if (stg_valid_q) begin
+      rd_stg_hot[stg_trk_q] = 1'b1;
+    end
+    wb_stg_hot = {WB_N{1'b0}};
+    if (wb_stg_valid) begin
+      wb_stg_hot[wb_stg_idx] = 1'b1;
+    end
+  end
 
   aeg_hom_arv u_arv (
       .clk(clk),
@@ -203,10 +222,10 @@ module aeg_hom (
       .lnk_hom_wb_valid(lnk_hom_wb_valid),
       .hom_wb_ready(hom_wb_ready),
       .lnk_hom_wb_msg(lnk_hom_wb_msg),
-      .rd_live(rd_live_q),
+      .rd_live(rd_live_q | rd_stg_hot),
       .tag_busy(tag_busy[RD_N-1:0]),
       .blt_avail(blt_avail),
-      .wb_live(wb_live_q),
+      .wb_live(wb_live_q | wb_stg_hot),
       .rd_take(rd_take),
       .rd_new(rd_new),
       .rd_idle_any(rd_idle_any),
@@ -353,7 +372,7 @@ module aeg_hom (
       .wb_new_valid_q(wb_stg_valid),
       .wb_new_idx_q(wb_stg_idx),
       .wb_new_addr_q(wb_stg_addr),
-      .wb_live(wb_live_q),
+      .wb_live(wb_live_q | wb_stg_hot),
       .wb_release(wb_done),
       .done_valid(comp_done_q),
       .done_idx(comp_blt_q),
@@ -382,9 +401,7 @@ module aeg_hom (
   wire [RID_W-1:0] ser_next_rid;
   wire [SRC_N-1:0] ser_next_sset;
   wire [TRK_W-1:0] ser_next_trk;
-  wire stg_valid_q;
   wire stg_byp_q;
-  wire [TRK_W-1:0] stg_trk_q;
   wire [LINE_W-1:0] stg_addr_q;
   wire stg_own_q;
   wire [RID_W-1:0] stg_rid_q;
@@ -649,15 +666,12 @@ module aeg_hom (
         end
       end
 
-      // arrival
-      if (rd_take) begin
-        rd_live_q[rd_new] <= 1'b1;
-        rd_wait_q[rd_new] <= 1'b1;
-      end
-
-      // arrival stage, the read offered on arrival is out, and the predecessor
-      // of an earlier use of the tracker must not end its wait
+      // arrival stage, the tracker is taken one cycle after arrival so the
+      // late local request drives none of the 48 trackers, the read offered
+      // on arrival is out, and the predecessor of an earlier use of the
+      // tracker must not end its wait
       if (stg_valid_q) begin
+        rd_live_q[stg_trk_q] <= 1'b1;
         rd_wait_q[stg_trk_q] <= 1'b1;
       end
       if (stg_byp_q) begin

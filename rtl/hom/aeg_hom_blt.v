@@ -109,37 +109,54 @@ module aeg_hom_blt (
   assign stg_rd_hit = rd_line_hit & hit_open & {HLD_N{new_valid_q}};
   assign stg_wb_hit = wb_line_hit & hit_open & {HLD_N{wb_new_valid_q}};
 
-  // free entry
+  // free entry, the lowest one
+  // a read takes its entry one cycle after arrival, from the registered
+  // arrival, so the late local request drives no entry state. the entry
+  // taken in that cycle counts as used for the next arrival, from a
+  // registered one-hot, so no decode sits in front of the pick.
+  function [BLT_N-1:0] below;
+    input [BLT_N-1:0] vec;
+    integer d;
+    reg [BLT_N-1:0] acc;
+    begin
+      acc = vec;
+      for (d = 1; d < BLT_N; d = d + d) begin
+        acc = acc | (acc << d);
+      end
+      below = acc << 1;
+    end
+  endfunction
+
+  reg [BLT_N-1:0] new_hot_q;
+  wire [BLT_N-1:0] blt_free = ~blt_valid_q & ~(new_hot_q & {BLT_N{new_valid_q}});
+  wire [BLT_N-1:0] blt_new_hot = blt_free & ~below(blt_free);
   integer h;
 
   always @* begin
     blt_new = {AEG_HOM_W{1'b0}};
-    for (h = BLT_N - 1; h >= 0; h = h - 1) begin
-      if (!blt_valid_q[h]) begin
-        blt_new = h[AEG_HOM_W-1:0];
+    for (h = 0; h < BLT_N; h = h + 1) begin
+      if (blt_new_hot[h]) begin
+        blt_new = blt_new | h[AEG_HOM_W-1:0];
       end
     end
   end
 
-  assign blt_avail = ~&blt_valid_q;
+  assign blt_avail = |blt_free;
 
   // a writeback taken with a read of its line queues behind the read
   assign stg_wb_same = new_valid_q & wb_new_valid_q & (new_addr_q == wb_new_addr_q);
 
-  // the newest arrival of a line becomes its tail, and a read loses the tail
-  // again when a writeback of its line came with it
+  // the newest arrival of a line becomes its tail, and a read does not when
+  // a writeback of its line came with it
   reg [HLD_N-1:0] tail_next;
 
   always @* begin
     tail_next = tail_q & ~hld_release & ~stg_rd_hit & ~stg_wb_hit;
-    if (stg_wb_same) begin
-      tail_next[{1'b0, new_idx_q}] = 1'b0;
+    if (new_valid_q) begin
+      tail_next[{1'b0, new_idx_q}] = !stg_wb_same;
     end
-    if (rd_alloc) begin
-      tail_next[{1'b0, blt_new}] = 1'b1;
-    end
-    if (wb_alloc) begin
-      tail_next[{3'b100, wb_idx}] = 1'b1;
+    if (wb_new_valid_q) begin
+      tail_next[{3'b100, wb_new_idx_q}] = 1'b1;
     end
   end
 
@@ -153,26 +170,24 @@ module aeg_hom_blt (
       tail_q <= {HLD_N{1'b0}};
       new_valid_q <= 1'b0;
       new_idx_q <= {AEG_HOM_W{1'b0}};
+      new_hot_q <= {BLT_N{1'b0}};
       wb_new_valid_q <= 1'b0;
       wb_new_idx_q <= 4'd0;
     end else begin
       tail_q <= tail_next;
       new_valid_q <= rd_alloc;
-      if (rd_alloc) begin
-        new_idx_q <= blt_new;
-      end
+      new_idx_q <= blt_new;
+      new_hot_q <= blt_new_hot;
       wb_new_valid_q <= wb_alloc;
-      if (wb_alloc) begin
-        wb_new_idx_q <= wb_idx;
-      end
+      wb_new_idx_q <= wb_idx;
       blt_valid_q <= blt_valid_q & ~blt_release;
       blt_done_q  <= blt_done_q & ~blt_release;
       blt_ack_q   <= blt_ack_q & ~blt_release;
-      if (rd_alloc) begin
-        blt_valid_q[blt_new] <= 1'b1;
-        blt_done_q[blt_new]  <= 1'b0;
-        blt_ack_q[blt_new]   <= 1'b0;
-        blt_wpend_q[blt_new] <= 1'b0;
+      if (new_valid_q) begin
+        blt_valid_q[new_idx_q] <= 1'b1;
+        blt_done_q[new_idx_q]  <= 1'b0;
+        blt_ack_q[new_idx_q]   <= 1'b0;
+        blt_wpend_q[new_idx_q] <= 1'b0;
       end
       if (done_valid) begin
         blt_done_q[done_idx] <= 1'b1;
@@ -190,15 +205,11 @@ module aeg_hom_blt (
   end
 
   always @(posedge clk) begin
-    if (rd_alloc) begin
-      new_addr_q <= rd_addr;
-    end
+    new_addr_q <= rd_addr;
     if (new_valid_q) begin
       blt_addr_q[new_idx_q] <= new_addr_q;
     end
-    if (wb_alloc) begin
-      wb_new_addr_q <= wb_addr;
-    end
+    wb_new_addr_q <= wb_addr;
     if (wb_new_valid_q) begin
       wb_addr_q[wb_new_idx_q] <= wb_new_addr_q;
     end

@@ -33,7 +33,18 @@ module aeg_hom_blt_sva #(
   localparam IDX_W = 7;
   localparam [IDX_W-1:0] WB_BASE = 64;
 
-  wire [HLD_N-1:0] hld_valid = {wb_live, blt_valid_q};
+  // a read's entry is marked one cycle after its arrival, so the entry taken
+  // by last cycle's read already holds its line
+  logic [63:0] blt_held;
+
+  always_comb begin
+    blt_held = blt_valid_q;
+    if (new_valid_q) begin
+      blt_held[new_idx_q] = 1'b1;
+    end
+  end
+
+  wire [HLD_N-1:0] hld_valid = {wb_live, blt_held};
 
   // line of every holder, written one cycle after the arrival is searched
   logic [LINE_W-1:0] line_of[HLD_N];

@@ -80,6 +80,36 @@ module aeg_hom_sva (
   localparam WB_N = 16;
   localparam BLT_N = 64;
 
+  // a request takes its tracker, and a read its table entry, at the end of
+  // the arrival stage, and counts here as holding both from that stage on
+  logic [RD_N-1:0] rd_live_now;
+  logic [RD_N-1:0] rd_wait_now;
+  logic [BLT_N-1:0] blt_valid_now;
+  logic [BLT_N-1:0] blt_tail_now;
+  logic [WB_N-1:0] wb_live_now;
+  logic [WB_N-1:0] wb_tail_now;
+
+  always_comb begin
+    rd_live_now = rd_live_q;
+    rd_wait_now = rd_wait_q;
+    if (stg_valid_q) begin
+      rd_live_now[stg_trk_q] = 1'b1;
+      rd_wait_now[stg_trk_q] = 1'b1;
+    end
+    blt_valid_now = blt_valid_q;
+    blt_tail_now  = u_blt.tail_q[BLT_N-1:0];
+    if (u_blt.new_valid_q) begin
+      blt_valid_now[u_blt.new_idx_q] = 1'b1;
+      blt_tail_now[u_blt.new_idx_q]  = 1'b1;
+    end
+    wb_live_now = wb_live_q;
+    wb_tail_now = u_blt.tail_q[79:BLT_N];
+    if (u_blt.wb_new_valid_q) begin
+      wb_live_now[u_blt.wb_new_idx_q] = 1'b1;
+      wb_tail_now[u_blt.wb_new_idx_q] = 1'b1;
+    end
+  end
+
   // holders of a line that no longer wait for it, a read that owned its
   // line on arrival still shows its arrival wait for two cycles
   logic [BLT_N-1:0] blt_waiting;
@@ -92,7 +122,7 @@ module aeg_hom_sva (
   always_comb begin
     blt_waiting = '0;
     for (int t = 0; t < RD_N; t++) begin
-      if (rd_live_q[t] && rd_wait_q[t] && !(stg_valid_q && stg_byp && stg_trk_q == t) &&
+      if (rd_live_now[t] && rd_wait_now[t] && !(stg_valid_q && stg_byp && stg_trk_q == t) &&
           !(u_ser.res_valid_q && u_ser.res_own && u_ser.res_trk_q == t)) begin
         blt_waiting[(stg_valid_q && stg_trk_q == t) ? u_blt.new_idx_q : rd_blt_q[t]] = 1'b1;
       end
@@ -102,7 +132,7 @@ module aeg_hom_sva (
     go_owners = '0;
     for (int b = 0; b < BLT_N; b++) begin
       blt_line[b] = (u_blt.new_valid_q && u_blt.new_idx_q == b) ? u_blt.new_addr_q : u_blt.blt_addr_q[b];
-      if (blt_valid_q[b] && !blt_waiting[b]) begin
+      if (blt_valid_now[b] && !blt_waiting[b]) begin
         if (blt_line[b] == hom_ser_addr) ser_owners++;
         if (blt_line[b] == go_addr) go_owners++;
       end
@@ -229,7 +259,7 @@ module aeg_hom_sva (
   always_comb begin
     tail_clear = u_blt.stg_rd_hit | u_blt.stg_wb_hit;
     if (u_blt.stg_wb_same) tail_clear[u_blt.new_idx_q] = 1'b1;
-    hit_open_ref = {wb_live_q, blt_valid_q} & u_blt.tail_q & ~tail_clear & ~u_blt.hld_release;
+    hit_open_ref = {wb_live_now, blt_valid_now} & {wb_tail_now, blt_tail_now} & ~tail_clear & ~u_blt.hld_release;
     for (int b = 0; b < BLT_N; b++) begin
       rd_hit_ref[b] = blt_line[b] == u_arv.rd_addr;
       wb_hit_ref[b] = blt_line[b] == u_arv.wb_addr;
@@ -297,8 +327,39 @@ module aeg_hom_sva (
   a_byp_staged :
   assert property (@(posedge clk) disable iff (!rst_n) stg_byp |-> stg_valid_q && stg_byp_q);
 
+  // every read taken from a queue head reaches one free tracker and one free
+  // table entry through the arrival stage, none lost and none shared
+  a_take_is_handshake :
+  assert property (@(posedge clk) disable iff (!rst_n) u_arv.rd_take == |(hom_rd_ready & lnk_hom_rd_valid));
+
+  a_take_tracker_free :
+  assert property (@(posedge clk) disable iff (!rst_n) u_arv.rd_take |-> !rd_live_now[u_arv.rd_new]);
+
+  a_take_entry_free :
+  assert property (@(posedge clk) disable iff (!rst_n) u_arv.rd_take |-> !blt_valid_now[u_blt.blt_new]);
+
+  a_take_staged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_arv.rd_take |=> stg_valid_q && stg_trk_q == $past(u_arv.rd_new) && u_blt.new_valid_q &&
+      u_blt.new_idx_q == $past(u_blt.blt_new) && u_blt.new_addr_q == $past(u_arv.rd_addr));
+
+  a_stg_has_take :
+  assert property (@(posedge clk) disable iff (!rst_n) stg_valid_q |-> $past(u_arv.rd_take));
+
+  a_stg_tracker_free :
+  assert property (@(posedge clk) disable iff (!rst_n) stg_valid_q |-> !rd_live_q[stg_trk_q]);
+
+  a_stg_entry_free :
+  assert property (@(posedge clk) disable iff (!rst_n) u_blt.new_valid_q |-> !blt_valid_q[u_blt.new_idx_q]);
+
   a_stg_waits :
-  assert property (@(posedge clk) disable iff (!rst_n) stg_valid_q |-> rd_live_q[stg_trk_q] && rd_wait_q[stg_trk_q]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stg_valid_q |=> rd_live_q[$past(stg_trk_q)] && rd_wait_q[$past(stg_trk_q)] &&
+      trk_addr_q[$past(stg_trk_q)] == $past(u_ser.stg_addr_q));
+
+  a_stg_entry_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_blt.new_valid_q |=> blt_valid_q[$past(u_blt.new_idx_q)] && rd_blt_q[$past(stg_trk_q)] == $past(u_blt.new_idx_q));
 
   a_res_waits :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -306,19 +367,32 @@ module aeg_hom_sva (
 
 
   // writeback arrival stage
-  a_wb_stg_waits :
+  a_wb_stg_free :
+  assert property (@(posedge clk) disable iff (!rst_n) u_wbt.stg_valid_q |-> !wb_live_q[u_wbt.stg_wb_q]);
+
+  a_wb_stg_live :
   assert property (@(posedge clk) disable iff (!rst_n)
-      u_wbt.stg_valid_q |-> wb_live_q[u_wbt.stg_wb_q] && wb_wait_q[u_wbt.stg_wb_q]);
+      u_wbt.stg_valid_q |=> wb_live_q[$past(u_wbt.stg_wb_q)] &&
+      trk_addr_q[RD_N+$past(u_wbt.stg_wb_q)] == $past(u_blt.wb_new_addr_q));
 
   a_wb_stg_one_pred :
   assert property (@(posedge clk) disable iff (!rst_n) u_wbt.stg_valid_q |-> $onehot0(
       u_wbt.stg_hit
   ));
 
-  a_wb_take_waits :
-  assert property (@(posedge clk) disable iff (!rst_n) |hom_wb_ready |=> wb_wait_q[$past(
-      u_wbt.wb_new
-  )] && u_wbt.stg_valid_q);
+  a_wb_take_staged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_arv.wb_take |=> u_wbt.stg_valid_q && u_wbt.stg_wb_q == $past(u_arv.wb_new) && u_blt.wb_new_valid_q &&
+      u_blt.wb_new_idx_q == $past(u_arv.wb_new) && u_blt.wb_new_addr_q == $past(u_arv.wb_addr));
+
+  a_wb_take_is_handshake :
+  assert property (@(posedge clk) disable iff (!rst_n) u_arv.wb_take == |(hom_wb_ready & lnk_hom_wb_valid));
+
+  a_wb_take_free :
+  assert property (@(posedge clk) disable iff (!rst_n) u_arv.wb_take |-> !wb_live_now[u_arv.wb_new]);
+
+  a_wb_stg_has_take :
+  assert property (@(posedge clk) disable iff (!rst_n) u_wbt.stg_valid_q |-> $past(u_arv.wb_take));
 
   // completion register
   a_comp_done_entry :

@@ -56,11 +56,14 @@ module aeg_hom_wbt (
   wire [(1<<HLD_W)-1:0] hld_release_all = {{((1 << HLD_W) - HLD_N) {1'b0}}, hld_release};
 
   // arrival stage
-  // the table is searched in the cycle after arrival, and the new tracker
-  // waits meanwhile
+  // the table is searched in the cycle after arrival, and the new tracker is
+  // taken at the end of that cycle, so the late local request only loads
+  // this stage
   reg stg_valid_q;
   reg [WB_W-1:0] stg_wb_q;
   reg [BLT_W-1:0] stg_blt_q;
+  reg [RID_W-1:0] stg_rid_q;
+  reg [SRC_W-1:0] stg_soc_q;
   reg [HLD_W-1:0] stg_pred;
   integer h;
 
@@ -71,11 +74,14 @@ module aeg_hom_wbt (
       stg_blt_q   <= {BLT_W{1'b0}};
     end else begin
       stg_valid_q <= wb_take;
-      if (wb_take) begin
-        stg_wb_q   <= wb_new;
-        stg_blt_q  <= blt_new;
-      end
+      stg_wb_q    <= wb_new;
+      stg_blt_q   <= blt_new;
     end
+  end
+
+  always @(posedge clk) begin
+    stg_rid_q <= wb_rid;
+    stg_soc_q <= wb_soc;
   end
 
   // one tail per line, so the hit is one-hot
@@ -132,11 +138,8 @@ module aeg_hom_wbt (
           wb_wait_q[w] <= 1'b0;
         end
       end
-      if (wb_take) begin
-        wb_live_q[wb_new] <= 1'b1;
-        wb_wait_q[wb_new] <= 1'b1;
-      end
       if (stg_valid_q) begin
+        wb_live_q[stg_wb_q] <= 1'b1;
         wb_wait_q[stg_wb_q] <= stg_wait;
         wb_pred_q[stg_wb_q] <= stg_pred;
       end
@@ -158,9 +161,9 @@ module aeg_hom_wbt (
 
   // tracker fields
   always @(posedge clk) begin
-    if (wb_take) begin
-      wb_rid_q[wb_new] <= wb_rid;
-      wb_soc_q[wb_new] <= wb_soc;
+    if (stg_valid_q) begin
+      wb_rid_q[stg_wb_q] <= stg_rid_q;
+      wb_soc_q[stg_wb_q] <= stg_soc_q;
     end
   end
 
