@@ -190,21 +190,13 @@ module aeg_hom (
   wire stg_wb_same;
   wire [LINE_W-1:0] wb_stg_addr;
 
-  // trackers go live from the arrival stages, so a tracker staged there is
-  // not free for the next arrival, and a staged writeback already holds its
-  // line for the table
-  reg [RD_N-1:0] rd_stg_hot;
+  // a writeback tracker goes live at the end of its arrival stage, and holds
+  // its line for the table from that stage on
   reg [WB_N-1:0] wb_stg_hot;
-  wire stg_valid_q;
-  wire [TRK_W-1:0] stg_trk_q;
   wire wb_stg_valid;
   wire [WB_W-1:0] wb_stg_idx;
 
   always @* begin
-    rd_stg_hot = {RD_N{1'b0}};
-    if (stg_valid_q) begin
-      rd_stg_hot[stg_trk_q] = 1'b1;
-    end
     wb_stg_hot = {WB_N{1'b0}};
     if (wb_stg_valid) begin
       wb_stg_hot[wb_stg_idx] = 1'b1;
@@ -222,10 +214,10 @@ module aeg_hom (
       .lnk_hom_wb_valid(lnk_hom_wb_valid),
       .hom_wb_ready(hom_wb_ready),
       .lnk_hom_wb_msg(lnk_hom_wb_msg),
-      .rd_live(rd_live_q | rd_stg_hot),
+      .rd_live(rd_live_q),
       .tag_busy(tag_busy[RD_N-1:0]),
       .blt_avail(blt_avail),
-      .wb_live(wb_live_q | wb_stg_hot),
+      .wb_live(wb_live_q),
       .rd_take(rd_take),
       .rd_new(rd_new),
       .rd_idle_any(rd_idle_any),
@@ -401,7 +393,9 @@ module aeg_hom (
   wire [RID_W-1:0] ser_next_rid;
   wire [SRC_N-1:0] ser_next_sset;
   wire [TRK_W-1:0] ser_next_trk;
+  wire stg_valid_q;
   wire stg_byp_q;
+  wire [TRK_W-1:0] stg_trk_q;
   wire [LINE_W-1:0] stg_addr_q;
   wire stg_own_q;
   wire [RID_W-1:0] stg_rid_q;

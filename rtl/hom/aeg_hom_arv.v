@@ -78,10 +78,36 @@ module aeg_hom_arv (
     end
   endfunction
 
+  // trackers are taken at the end of the arrival stage, so the tracker
+  // staged there counts as used, from a registered one-hot
+  reg rd_take_q;
+  reg [RD_N-1:0] rd_new_hot_q;
+  reg [WB_N-1:0] wb_new_hot_q;
+  reg wb_take_q;
+  reg [RD_N-1:0] rd_new_hot;
+  reg [WB_N-1:0] wb_new_hot;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_take_q <= 1'b0;
+      rd_new_hot_q <= {RD_N{1'b0}};
+      wb_take_q <= 1'b0;
+      wb_new_hot_q <= {WB_N{1'b0}};
+    end else begin
+      rd_take_q <= rd_take;
+      rd_new_hot_q <= rd_new_hot;
+      wb_take_q <= wb_take;
+      wb_new_hot_q <= wb_new_hot;
+    end
+  end
+
+  wire [RD_N-1:0] rd_used = rd_live | (rd_new_hot_q & {RD_N{rd_take_q}});
+  wire [WB_N-1:0] wb_used = wb_live | (wb_new_hot_q & {WB_N{wb_take_q}});
+
   // read arrival
   wire rd_room;
 
-  assign rd_room = init_done & (|(~rd_live)) & blt_avail;
+  assign rd_room = init_done & (|(~rd_used)) & blt_avail;
 
   wire [SRC_N-1:0] rd_req = lnk_hom_rd_valid & {SRC_N{rd_room}};
   wire rd_local_valid = |(lnk_hom_rd_valid & self_hot);
@@ -115,30 +141,47 @@ module aeg_hom_arv (
   assign rd_soc  = rd_msg[AEG_MSG_SOC_LSB+:SRC_W];
   assign rd_sset = rd_msg[AEG_MSG_SET_LSB+:SRC_N];
 
+  // lowest set bit, log depth
+  function [RD_N-1:0] first_of;
+    input [RD_N-1:0] vec;
+    integer d;
+    reg [RD_N-1:0] acc;
+    begin
+      acc = vec;
+      for (d = 1; d < RD_N; d = d + d) begin
+        acc = acc | (acc << d);
+      end
+      first_of = vec & ~(acc << 1);
+    end
+  endfunction
+
   // prefer a tracker whose tag has no write ack outstanding
-  reg [TRK_W-1:0] rd_new_any;
-  reg [TRK_W-1:0] rd_new_idle;
+  wire [ RD_N-1:0] rd_hot_any = first_of(~rd_used);
+  wire [ RD_N-1:0] rd_hot_idle = first_of(~rd_used & ~tag_busy);
+  reg  [TRK_W-1:0] rd_new_any;
+  reg  [TRK_W-1:0] rd_new_idle;
 
   always @* begin
     rd_new_any  = {TRK_W{1'b0}};
     rd_new_idle = {TRK_W{1'b0}};
     rd_idle_any = 1'b0;
-    for (t = RD_N - 1; t >= 0; t = t - 1) begin
-      if (!rd_live[t]) begin
-        rd_new_any = t[TRK_W-1:0];
+    for (t = 0; t < RD_N; t = t + 1) begin
+      if (rd_hot_any[t]) begin
+        rd_new_any = rd_new_any | t[TRK_W-1:0];
       end
-      if (!rd_live[t] && !tag_busy[t]) begin
-        rd_new_idle = t[TRK_W-1:0];
+      if (rd_hot_idle[t]) begin
+        rd_new_idle = rd_new_idle | t[TRK_W-1:0];
         rd_idle_any = 1'b1;
       end
     end
     rd_new = rd_idle_any ? rd_new_idle : rd_new_any;
+    rd_new_hot = rd_idle_any ? rd_hot_idle : rd_hot_any;
   end
 
   // writeback arrival
   wire wb_room;
 
-  assign wb_room = init_done & (|(~wb_live));
+  assign wb_room = init_done & (|(~wb_used));
 
   wire [SRC_N-1:0] wb_req = lnk_hom_wb_valid & {SRC_N{wb_room}};
   wire wb_local_valid = |(lnk_hom_wb_valid & self_hot);
@@ -171,9 +214,11 @@ module aeg_hom_arv (
 
   always @* begin
     wb_new = {WB_W{1'b0}};
+    wb_new_hot = {WB_N{1'b0}};
     for (w = WB_N - 1; w >= 0; w = w - 1) begin
-      if (!wb_live[w]) begin
+      if (!wb_used[w]) begin
         wb_new = w[WB_W-1:0];
+        wb_new_hot = {{(WB_N - 1) {1'b0}}, 1'b1} << w;
       end
     end
   end
