@@ -75,11 +75,12 @@ module aeg_hom_mem (
       .wdata(buf_wdata)
   );
 
-  // write staging
+  // write staging, the staged tracker kept one-hot so no decode sits in
+  // front of the memory request pick
   reg wf_q;
-  reg [TRK_W-1:0] wf_trk_q;
+  reg [TRK_N-1:0] wf_hot_q;
   reg wst_valid_q;
-  reg [TRK_W-1:0] wst_trk_q;
+  reg [TRK_N-1:0] wst_hot_q;
   reg [DATA_W-1:0] wst_data_q;
   reg cf_first_q;
   wire wr_any;
@@ -134,21 +135,21 @@ module aeg_hom_mem (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wf_q <= 1'b0;
-      wf_trk_q <= {TRK_W{1'b0}};
+      wf_hot_q <= {TRK_N{1'b0}};
       wst_valid_q <= 1'b0;
-      wst_trk_q <= {TRK_W{1'b0}};
+      wst_hot_q <= {TRK_N{1'b0}};
       cf_first_q <= 1'b0;
     end else begin
       wf_q <= wf_issue;
       if (wf_issue) begin
-        wf_trk_q <= wr_trk;
+        wf_hot_q <= wr_hot_q;
       end
       if (buf_read) begin
         cf_first_q <= wf_issue;
       end
       if (wf_q) begin
         wst_valid_q <= 1'b1;
-        wst_trk_q   <= wf_trk_q;
+        wst_hot_q   <= wf_hot_q;
       end else if (wr_fire) begin
         wst_valid_q <= 1'b0;
       end
@@ -176,7 +177,7 @@ module aeg_hom_mem (
   wire [TRK_W-1:0] mreq_trk;
   wire mreq_load = req_free & mreq_any;
   wire [TRK_N-1:0] mem_onehot;
-  wire mreq_write = wst_valid_q & mem_onehot[wst_trk_q];
+  wire mreq_write = wst_valid_q & (|(mem_onehot & wst_hot_q));
 
   // a reused tracker waits until the write ack of its previous line frees the tag
   always @* begin
@@ -185,7 +186,7 @@ module aeg_hom_mem (
       mreq_cand[t] = rd_mrd[t] & ~tag_busy_q[t];
     end
     if (wst_valid_q & ~(req_valid_q & req_write_q)) begin
-      mreq_cand[wst_trk_q] = 1'b1;
+      mreq_cand = mreq_cand | wst_hot_q;
     end
   end
 
