@@ -188,9 +188,20 @@ module aeg_hom (
   wire res_wait;
   wire [HLD_N-1:0] stg_wb_hit;
   wire stg_wb_same;
+  wire [LINE_W-1:0] wb_stg_addr;
+
+  // a writeback tracker goes live at the end of its arrival stage, and holds
+  // its line for the table from that stage on
+  reg [WB_N-1:0] wb_stg_hot;
   wire wb_stg_valid;
   wire [WB_W-1:0] wb_stg_idx;
-  wire [LINE_W-1:0] wb_stg_addr;
+
+  always @* begin
+    wb_stg_hot = {WB_N{1'b0}};
+    if (wb_stg_valid) begin
+      wb_stg_hot[wb_stg_idx] = 1'b1;
+    end
+  end
 
   aeg_hom_arv u_arv (
       .clk(clk),
@@ -353,7 +364,7 @@ module aeg_hom (
       .wb_new_valid_q(wb_stg_valid),
       .wb_new_idx_q(wb_stg_idx),
       .wb_new_addr_q(wb_stg_addr),
-      .wb_live(wb_live_q),
+      .wb_live(wb_live_q | wb_stg_hot),
       .wb_release(wb_done),
       .done_valid(comp_done_q),
       .done_idx(comp_blt_q),
@@ -646,15 +657,12 @@ module aeg_hom (
         end
       end
 
-      // arrival
-      if (rd_take) begin
-        rd_live_q[rd_new] <= 1'b1;
-        rd_wait_q[rd_new] <= 1'b1;
-      end
-
-      // arrival stage, the read offered on arrival is out, and the predecessor
-      // of an earlier use of the tracker must not end its wait
+      // arrival stage, the tracker is taken one cycle after arrival so the
+      // late local request drives none of the 48 trackers, the read offered
+      // on arrival is out, and the predecessor of an earlier use of the
+      // tracker must not end its wait
       if (stg_valid_q) begin
+        rd_live_q[stg_trk_q] <= 1'b1;
         rd_wait_q[stg_trk_q] <= 1'b1;
       end
       if (stg_byp_q) begin
