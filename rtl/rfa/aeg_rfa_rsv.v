@@ -54,6 +54,59 @@ module aeg_rfa_rsv (
   reg [KEY_W-1:0] rsv_key_q[0:RSV_N-1];
   reg [AEG_RQT_W-1:0] rsv_id_q[0:RSV_N-1];
 
+  // table decisions of the previous cycle, applied at the end of this one
+  reg [RSV_N-1:0] take_mask_q;
+  reg take_sweep_q;
+  reg [KEY_W-1:0] take_key_q;
+  reg [AEG_RQT_W-1:0] take_id_q;
+  reg [RSV_N-1:0] rel_mask_q;
+  reg pass_q;
+  reg pass_sweep_q;
+  reg [AEG_RQT_W-1:0] pass_id_q;
+  reg [RSV_N-1:0] res_mask_q;
+  reg res_assign_q;
+  reg res_sweep_q;
+  reg [KEY_W-1:0] res_key_q;
+  reg [AEG_RQT_W-1:0] res_id_q;
+
+  // the table as the decisions of this cycle see it
+  reg [RSV_N-1:0] rsv_valid;
+  reg [RSV_N-1:0] rsv_pend;
+  reg [RSV_N-1:0] rsv_sweep;
+  reg [KEY_W-1:0] rsv_key[0:RSV_N-1];
+  reg [AEG_RQT_W-1:0] rsv_id[0:RSV_N-1];
+
+  always @(*) begin
+    for (e = 0; e < RSV_N; e = e + 1) begin
+      rsv_valid[e] = rsv_valid_q[e];
+      rsv_pend[e]  = rsv_pend_q[e];
+      rsv_sweep[e] = rsv_sweep_q[e];
+      rsv_key[e]   = rsv_key_q[e];
+      rsv_id[e]    = rsv_id_q[e];
+      if (take_mask_q[e]) begin
+        rsv_valid[e] = 1'b1;
+        rsv_pend[e]  = 1'b0;
+        rsv_sweep[e] = take_sweep_q;
+        rsv_key[e]   = take_key_q;
+        rsv_id[e]    = take_id_q;
+      end else if (rel_mask_q[e]) begin
+        rsv_pend[e]  = !pass_q;
+        rsv_sweep[e] = pass_sweep_q;
+        if (pass_q) begin
+          rsv_id[e] = pass_id_q;
+        end
+      end else if (res_mask_q[e]) begin
+        rsv_valid[e] = res_assign_q;
+        rsv_pend[e]  = 1'b0;
+        rsv_sweep[e] = res_sweep_q;
+        if (res_assign_q) begin
+          rsv_key[e] = res_key_q;
+          rsv_id[e]  = res_id_q;
+        end
+      end
+    end
+  end
+
   // waiting reads and sweeps in arrival order, oldest in entry 0
   reg [QN-1:0] q_valid_q;
   reg [QN-1:0] q_sweep_q;
@@ -81,13 +134,37 @@ module aeg_rfa_rsv (
   // record removed this cycle, found in the cycle before, and the pick candidates
   reg [QN-1:0] rem_hit_q;
   reg [QN-1:0] live_q;
+  reg [QN-1:0] rem_here;
+  reg [QN-1:0] live_now;
   reg [N-1:0] cand;
   reg [N-1:0] cand_sweep;
   reg [N*AEG_RQT_W-1:0] cand_id;
   reg [N*KEY_W-1:0] cand_key;
 
+  function rec_is;
+    input valid;
+    input sweep;
+    input [AEG_RQT_W-1:0] id;
+    input [KEY_W-1:0] key;
+    input want_sweep;
+    input [AEG_RQT_W-1:0] want_id;
+    input [KEY_W-1:0] want_key;
+    begin
+      rec_is = valid && (sweep == want_sweep) && (want_sweep ? (key == want_key) : (id == want_id));
+    end
+  endfunction
+
+  // record removed by the previous cycle's decision, searched now
   always @(*) begin
-    cand = {ins_q, live_q};
+    for (i = 0; i < QN; i = i + 1) begin
+      rem_here[i] = rem_q && rec_is(live_q[i], q_sweep_q[i], q_id_q[i*AEG_RQT_W+:AEG_RQT_W],
+          q_key_q[i*KEY_W+:KEY_W], rem_sweep_q, rem_id_q, rem_key_q);
+    end
+    live_now = live_q & ~rem_here;
+  end
+
+  always @(*) begin
+    cand = {ins_q, live_now};
     cand_sweep = {ins_sweep_q, q_sweep_q};
     cand_id = {ins_id_q, q_id_q};
     cand_key = {ins_key_q, q_key_q};
@@ -100,8 +177,11 @@ module aeg_rfa_rsv (
   localparam IDX_W = 7;
   localparam PICK_W = IDX_W + 1 + AEG_RQT_W + KEY_W;
 
-  // set compares of the records with each reservation, kept beside the queue
+  // set compares of the records with each reservation, kept beside the queue,
+  // and the compares with the sets that the previous cycle gave out
   reg [QN-1:0] match_q[0:RSV_N-1];
+  reg [QN-1:0] take_here;
+  reg [QN-1:0] res_here;
   reg [N-1:0] key_match[0:RSV_N-1];
   reg [N-1:0] covered;
   reg [PICK_N*PICK_W-1:0] pick_data;
@@ -138,9 +218,14 @@ module aeg_rfa_rsv (
       pick_data[i*PICK_W+:PICK_W] = {idx_const, cand_sweep[i], cand_id[i*AEG_RQT_W+:AEG_RQT_W],
           cand_key[i*KEY_W+:KEY_W]};
     end
+    for (i = 0; i < QN; i = i + 1) begin
+      take_here[i] = (q_key_q[i*KEY_W+:KEY_W] == take_key_q);
+      res_here[i]  = (q_key_q[i*KEY_W+:KEY_W] == res_key_q);
+    end
     covered = {N{1'b0}};
     for (e = 0; e < RSV_N; e = e + 1) begin
-      key_match[e] = {rsv_valid_q[e] && (ins_key_q == rsv_key_q[e]), match_q[e]};
+      key_match[e] = {rsv_valid[e] && (ins_key_q == rsv_key[e]), take_mask_q[e] ? take_here :
+          (res_mask_q[e] ? (res_here & {QN{res_assign_q}}) : match_q[e])};
       covered = covered | key_match[e];
       same_rec[e] = first_rec({{(PICK_N - N) {1'b0}}, cand & key_match[e]}, pick_data);
     end
@@ -189,12 +274,12 @@ module aeg_rfa_rsv (
 
   always @(*) begin
     for (e = 0; e < RSV_N; e = e + 1) begin
-      match_p2[e] = rsv_valid_q[e] && (rsv_key_q[e] == bankset_p2);
-      own_p2[e] = match_p2[e] && !rsv_pend_q[e] && !rsv_sweep_q[e] && (rsv_id_q[e] == id_p2);
-      own_swp_p2[e] = match_p2[e] && !rsv_pend_q[e] && rsv_sweep_q[e];
+      match_p2[e] = rsv_valid[e] && (rsv_key[e] == bankset_p2);
+      own_p2[e] = match_p2[e] && !rsv_pend[e] && !rsv_sweep[e] && (rsv_id[e] == id_p2);
+      own_swp_p2[e] = match_p2[e] && !rsv_pend[e] && rsv_sweep[e];
     end
     for (i = 0; i < QN; i = i + 1) begin
-      swp_rec_hit[i] = live_q[i] && q_sweep_q[i] &&
+      swp_rec_hit[i] = live_now[i] && q_sweep_q[i] &&
           (q_key_q[i*KEY_W+:KEY_W] == bankset_p2);
     end
   end
@@ -246,12 +331,25 @@ module aeg_rfa_rsv (
 
   // p3 outcome of the op
   wire own_p3 = own_read_p3 || own_swp_p3;
-  wire rec_p3 = swp_evict_p3 ? swp_rec_p3 : present_q[id_p3];
+  // presence of a read's record, with the previous cycle's insert or removal
+  reg read_rec_p3;
+
+  always @(*) begin
+    read_rec_p3 = present_q[id_p3];
+    if (ins_q && !ins_sweep_q && (ins_id_q == id_p3)) begin
+      read_rec_p3 = 1'b1;
+    end
+    if (rem_q && !rem_sweep_q && (rem_id_q == id_p3)) begin
+      read_rec_p3 = 1'b0;
+    end
+  end
+
+  wire rec_p3 = swp_evict_p3 ? swp_rec_p3 : read_rec_p3;
   wire rel_go = valid_p3 && ((own_read_p3 && read_p3 && served_p3) ||
       (own_swp_p3 && swp_evict_p3 && !swp_pinned_p3));
   wire want_take = valid_p3 && !held_p3 &&
       ((read_p3 && retry_pinned_p3) || (swp_evict_p3 && swp_pinned_p3));
-  wire [RSV_N-1:0] rsv_free = ~rsv_valid_q;
+  wire [RSV_N-1:0] rsv_free = ~rsv_valid;
   wire [RSV_N-1:0] take_pick = rsv_free & (~rsv_free + {{(RSV_N - 1) {1'b0}}, 1'b1});
 
   // a take would jump the waiters of sets without a reservation, so it waits,
@@ -272,7 +370,7 @@ module aeg_rfa_rsv (
     for (e = 0; e < RSV_N; e = e + 1) begin
       same_ok[e] = same_first_q[e] &&
           !(rem_q && (rem_sweep_q == same_sweep_q[e]) &&
-          (rem_sweep_q ? (rem_key_q == rsv_key_q[e]) : (rem_id_q == same_id_q[e])));
+          (rem_sweep_q ? (rem_key_q == rsv_key[e]) : (rem_id_q == same_id_q[e])));
     end
   end
 
@@ -294,7 +392,7 @@ module aeg_rfa_rsv (
   // resolution of a pending or free reservation
   // it runs only when neither this cycle's op nor the previous cycle changed
   // a record or a reservation, so the registered picks are exact
-  wire [RSV_N-1:0] pend_v = rsv_valid_q & rsv_pend_q;
+  wire [RSV_N-1:0] pend_v = rsv_valid & rsv_pend;
   wire [RSV_N-1:0] pend_pick = pend_v & (~pend_v + {{(RSV_N - 1) {1'b0}}, 1'b1});
   wire [RSV_N-1:0] res_pick = (|pend_v) ? pend_pick : (any_found_q ? take_pick : {RSV_N{1'b0}});
 
@@ -307,7 +405,7 @@ module aeg_rfa_rsv (
     for (e = 0; e < RSV_N; e = e + 1) begin
       if (pend_pick[e] && same_first_q[e]) begin
         res_same = 1'b1;
-        res_key  = rsv_key_q[e];
+        res_key  = rsv_key[e];
       end
     end
   end
@@ -339,28 +437,63 @@ module aeg_rfa_rsv (
       (own_swp_p3 && swp_evict_p3 && swp_pinned_p3 && slot_none_p3);
   wire [RSV_N-1:0] swait_new = (swait_own & ~rsv_swait_q) & {RSV_N{swait_cond}};
 
+  // decisions are registered here and applied to the table, the records and
+  // their compares in the next cycle, which sees them through rsv_valid and
+  // the other views
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_mask_q <= {RSV_N{1'b0}};
+      rel_mask_q <= {RSV_N{1'b0}};
+      res_mask_q <= {RSV_N{1'b0}};
+      pass_q <= 1'b0;
+      res_assign_q <= 1'b0;
+    end else begin
+      take_mask_q <= take_mask;
+      rel_mask_q <= rel_mask;
+      res_mask_q <= res_mask;
+      pass_q <= pass;
+      res_assign_q <= res_assign;
+    end
+  end
+
+  always @(posedge clk) begin
+    take_sweep_q <= swp_evict_p3;
+    take_key_q <= bankset_p3;
+    take_id_q <= id_p3;
+    pass_sweep_q <= pass_sweep;
+    pass_id_q <= pass_id;
+    res_sweep_q <= res_sweep;
+    res_key_q <= res_key;
+    res_id_q <= res_id;
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rsv_valid_q <= {RSV_N{1'b0}};
       rsv_pend_q <= {RSV_N{1'b0}};
       rsv_sweep_q <= {RSV_N{1'b0}};
+    end else begin
+      rsv_valid_q <= rsv_valid;
+      rsv_pend_q <= rsv_pend;
+      rsv_sweep_q <= rsv_sweep;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (e = 0; e < RSV_N; e = e + 1) begin
+      rsv_key_q[e] <= rsv_key[e];
+      rsv_id_q[e]  <= rsv_id[e];
+    end
+  end
+
+  // slot waits follow the decisions at once
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       rsv_swait_q <= {RSV_N{1'b0}};
       swait_older_q <= {(RSV_N * RSV_N) {1'b0}};
     end else begin
       for (e = 0; e < RSV_N; e = e + 1) begin
-        if (take_mask[e]) begin
-          rsv_valid_q[e] <= 1'b1;
-          rsv_pend_q[e]  <= 1'b0;
-          rsv_sweep_q[e] <= swp_evict_p3;
-          rsv_swait_q[e] <= 1'b0;
-        end else if (rel_mask[e]) begin
-          rsv_pend_q[e]  <= !pass;
-          rsv_sweep_q[e] <= pass_sweep;
-          rsv_swait_q[e] <= 1'b0;
-        end else if (res_mask[e]) begin
-          rsv_valid_q[e] <= res_assign;
-          rsv_pend_q[e]  <= 1'b0;
-          rsv_sweep_q[e] <= res_sweep;
+        if (take_mask[e] || rel_mask[e] || res_mask[e]) begin
           rsv_swait_q[e] <= 1'b0;
         end else if (swait_own[e]) begin
           rsv_swait_q[e] <= swait_cond;
@@ -376,21 +509,7 @@ module aeg_rfa_rsv (
     end
   end
 
-  always @(posedge clk) begin
-    for (e = 0; e < RSV_N; e = e + 1) begin
-      if (take_mask[e]) begin
-        rsv_key_q[e] <= bankset_p3;
-        rsv_id_q[e]  <= id_p3;
-      end else if (rel_mask[e] && pass) begin
-        rsv_id_q[e] <= pass_id;
-      end else if (res_mask[e] && res_assign) begin
-        rsv_key_q[e] <= res_key;
-        rsv_id_q[e]  <= res_id;
-      end
-    end
-  end
-
-  // records: presence now, the queue itself one cycle later
+  // records, applied one cycle later
   wire rem_any = rem_self || pass || res_assign;
 
   always @(posedge clk or negedge rst_n) begin
@@ -400,17 +519,11 @@ module aeg_rfa_rsv (
       rem_q <= 1'b0;
       quiet_q <= 1'b0;
     end else begin
-      if (ins && read_p3) begin
-        present_q[id_p3] <= 1'b1;
+      if (ins_q && !ins_sweep_q) begin
+        present_q[ins_id_q] <= 1'b1;
       end
-      if (rem_self && read_p3) begin
-        present_q[id_p3] <= 1'b0;
-      end
-      if (pass && !pass_sweep) begin
-        present_q[pass_id] <= 1'b0;
-      end
-      if (res_assign && !res_sweep) begin
-        present_q[res_id] <= 1'b0;
+      if (rem_q && !rem_sweep_q) begin
+        present_q[rem_id_q] <= 1'b0;
       end
       ins_q <= ins;
       rem_q <= rem_any;
@@ -476,46 +589,19 @@ module aeg_rfa_rsv (
     end
   end
 
-  // the record to remove is found now, in the places it takes after this
-  // cycle's move, so the removal next cycle starts from a register. the
-  // op's own record or the one passed to, and the resolution's, are
-  // searched apart because the choice between them comes late.
-  wire tgt_sweep = own_p3 ? pass_sweep : swp_evict_p3;
-  wire [AEG_RQT_W-1:0] tgt_id = own_p3 ? pass_id : id_p3;
-  reg [QN-1:0] tgt_here;
-  reg [QN-1:0] res_rec_here;
+  // the removed record in the places it takes after this cycle's move, so
+  // the move next cycle starts from a register. an insert and a removal
+  // never come from one decision.
   reg [QN-1:0] rem_hit_next;
-
-  function rec_is;
-    input valid;
-    input sweep;
-    input [AEG_RQT_W-1:0] id;
-    input [KEY_W-1:0] key;
-    input want_sweep;
-    input [AEG_RQT_W-1:0] want_id;
-    input [KEY_W-1:0] want_key;
-    begin
-      rec_is = valid && (sweep == want_sweep) && (want_sweep ? (key == want_key) : (id == want_id));
-    end
-  endfunction
 
   always @(*) begin
     for (i = 0; i < QN; i = i + 1) begin
-      tgt_here[i] = rec_is(live_q[i], q_sweep_q[i], q_id_q[i*AEG_RQT_W+:AEG_RQT_W],
-          q_key_q[i*KEY_W+:KEY_W], tgt_sweep, tgt_id, bankset_p3);
-      res_rec_here[i] = rec_is(live_q[i], q_sweep_q[i],
-          q_id_q[i*AEG_RQT_W+:AEG_RQT_W], q_key_q[i*KEY_W+:KEY_W], res_sweep, res_id, res_key);
-    end
-    for (i = 0; i < QN; i = i + 1) begin
       if (ins_q && tail_oh[i]) begin
-        rem_hit_next[i] = ((rem_self || pass) &&
-            rec_is(1'b1, ins_sweep_q, ins_id_q, ins_key_q, tgt_sweep, tgt_id, bankset_p3)) ||
-            (res_assign && rec_is(1'b1, ins_sweep_q, ins_id_q, ins_key_q, res_sweep, res_id, res_key));
+        rem_hit_next[i] = 1'b0;
       end else if (shift[i]) begin
-        rem_hit_next[i] = (i < QN - 1) && (((rem_self || pass) && tgt_here[(i+1)%QN]) ||
-            (res_assign && res_rec_here[(i+1)%QN]));
+        rem_hit_next[i] = (i < QN - 1) && rem_here[(i+1)%QN];
       end else begin
-        rem_hit_next[i] = ((rem_self || pass) && tgt_here[i]) || (res_assign && res_rec_here[i]);
+        rem_hit_next[i] = rem_here[i];
       end
     end
   end
@@ -531,21 +617,7 @@ module aeg_rfa_rsv (
     end
   end
 
-  // the compares move with their records, and a reservation that changes
-  // its set is compared again, from the records before the move
-  reg [QN-1:0] take_here;
-  reg [QN-1:0] res_here;
-
-  always @(*) begin
-    for (i = 0; i < QN; i = i + 1) begin
-      take_here[i] = (q_key_q[i*KEY_W+:KEY_W] == bankset_p3);
-      res_here[i]  = (q_key_q[i*KEY_W+:KEY_W] == res_key);
-    end
-  end
-
-  wire ins_take = (ins_key_q == bankset_p3);
-  wire ins_res = (ins_key_q == res_key);
-
+  // the compares move with their records
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (e = 0; e < RSV_N; e = e + 1) begin
@@ -555,18 +627,11 @@ module aeg_rfa_rsv (
       for (e = 0; e < RSV_N; e = e + 1) begin
         for (i = 0; i < QN; i = i + 1) begin
           if (ins_q && tail_oh[i]) begin
-            match_q[e][i] <= take_mask[e] ? ins_take : (res_mask[e] ? (res_assign && ins_res) :
-                (rsv_valid_q[e] && (ins_key_q == rsv_key_q[e])));
+            match_q[e][i] <= key_match[e][QN];
           end else if (shift[i]) begin
-            if (i < QN - 1) begin
-              match_q[e][i] <= take_mask[e] ? take_here[(i+1)%QN] :
-                  (res_mask[e] ? (res_assign && res_here[(i+1)%QN]) : match_q[e][(i+1)%QN]);
-            end else begin
-              match_q[e][i] <= 1'b0;
-            end
+            match_q[e][i] <= (i < QN - 1) && key_match[e][(i+1)%QN];
           end else begin
-            match_q[e][i] <= take_mask[e] ? take_here[i] :
-                (res_mask[e] ? (res_assign && res_here[i]) : match_q[e][i]);
+            match_q[e][i] <= key_match[e][i];
           end
         end
       end
