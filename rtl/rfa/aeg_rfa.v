@@ -218,7 +218,8 @@ module aeg_rfa (
   wire [AEG_SET_W-1:0] set_p3 = op_p3[OP_SET_LSB+:AEG_SET_W];
   wire read_p3 = (type_p3 == AEG_OP_RD_SHARED) || (type_p3 == AEG_OP_RD_OWN);
 
-  // p0 arbitration
+  // p0 arbitration, held while an overdue reservation resolution waits
+  wire rsv_hold;
   wire [SRC_N-1:0] src_valid = {
     biv_swp_valid, rqt_rpl_valid, rqt_req_op_valid, snp_op_valid, rqt_mrg_valid
   };
@@ -231,7 +232,7 @@ module aeg_rfa (
   aeg_rfa_arb u_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .enable(init_done_q),
+      .enable(init_done_q && !rsv_hold),
       .src_valid(src_valid),
       .src_op(src_op),
       .src_ready(src_ready),
@@ -622,8 +623,11 @@ module aeg_rfa (
       .type_p2(type_p2),
       .id_p2(op_p2[AEG_OP_ID_LSB+:AEG_RQT_W]),
       .bankset_p2({set_p2, bank_p2}),
+      .valid_p1(valid_p1),
+      .bankset_p1({set_p1, bank_p1}),
       .block_p3(block_p3),
       .slot_bar_p3(slot_bar_p3),
+      .res_hold_q(rsv_hold),
       .valid_p3(valid_p3),
       .type_p3(type_p3),
       .id_p3(op_p3[AEG_OP_ID_LSB+:AEG_RQT_W]),

@@ -8,10 +8,17 @@ module aeg_rfa_rsv (
     input wire [6:0] id_p2,
     input wire [9:0] bankset_p2,
 
+    // p1 op, kept clear of a resolution's set
+    input wire valid_p1,
+    input wire [9:0] bankset_p1,
+
     // refusal of a read that does not hold its set's reservation
     output reg block_p3,
     // free slots kept for the holder that has waited longest for one
     output wire slot_bar_p3,
+
+    // no new op while an overdue resolution waits for an empty pipeline
+    output reg res_hold_q,
 
     // p3 outcome
     input wire valid_p3,
@@ -37,9 +44,12 @@ module aeg_rfa_rsv (
   localparam KEY_W = AEG_BANK_W + AEG_SET_W;
   localparam QN = AEG_RQT_N + 16;
   localparam ID_N = 1 << AEG_RQT_W;
+  localparam WAIT_W = 5;
+  localparam [WAIT_W-1:0] RES_WAIT = 16;
+  localparam [WAIT_W-1:0] WAIT_ONE = 1;
 
-  // candidates of a pick: the queue and the record written at the end of this cycle
-  localparam N = QN + 1;
+  // candidates of a pick
+  localparam N = QN;
 
   integer e;
   integer x;
@@ -116,6 +126,7 @@ module aeg_rfa_rsv (
 
   // queue change decided in the previous cycle, applied at the end of this one
   reg ins_q;
+  reg [RSV_N-1:0] ins_match_q;
   reg ins_sweep_q;
   reg [AEG_RQT_W-1:0] ins_id_q;
   reg [KEY_W-1:0] ins_key_q;
@@ -124,6 +135,14 @@ module aeg_rfa_rsv (
   reg [AEG_RQT_W-1:0] rem_id_q;
   reg [KEY_W-1:0] rem_key_q;
   reg quiet_q;
+
+  // and the changes of the cycle before that
+  reg ins2_q;
+  reg rem2_q;
+  reg rem2_sweep_q;
+  reg [AEG_RQT_W-1:0] rem2_id_q;
+  reg [KEY_W-1:0] rem2_key_q;
+  reg quiet2_q;
 
   // op classes
   wire read_p2 = (type_p2 == AEG_OP_RD_SHARED) || (type_p2 == AEG_OP_RD_OWN);
@@ -163,11 +182,13 @@ module aeg_rfa_rsv (
     live_now = live_q & ~rem_here;
   end
 
+  // the picks see the records and reservations left by the decisions of
+  // three cycles before and earlier
   always @(*) begin
-    cand = {ins_q, live_now};
-    cand_sweep = {ins_sweep_q, q_sweep_q};
-    cand_id = {ins_id_q, q_id_q};
-    cand_key = {ins_key_q, q_key_q};
+    cand = live_q;
+    cand_sweep = q_sweep_q;
+    cand_id = q_id_q;
+    cand_key = q_key_q;
   end
 
   // oldest waiter of each reserved set, and of the sets without a reservation
@@ -177,11 +198,8 @@ module aeg_rfa_rsv (
   localparam IDX_W = 7;
   localparam PICK_W = IDX_W + 1 + AEG_RQT_W + KEY_W;
 
-  // set compares of the records with each reservation, kept beside the queue,
-  // and the compares with the sets that the previous cycle gave out
+  // set compares of the records with each reservation, kept beside the queue
   reg [QN-1:0] match_q[0:RSV_N-1];
-  reg [QN-1:0] take_here;
-  reg [QN-1:0] res_here;
   reg [N-1:0] key_match[0:RSV_N-1];
   reg [N-1:0] covered;
   reg [PICK_N*PICK_W-1:0] pick_data;
@@ -218,14 +236,9 @@ module aeg_rfa_rsv (
       pick_data[i*PICK_W+:PICK_W] = {idx_const, cand_sweep[i], cand_id[i*AEG_RQT_W+:AEG_RQT_W],
           cand_key[i*KEY_W+:KEY_W]};
     end
-    for (i = 0; i < QN; i = i + 1) begin
-      take_here[i] = (q_key_q[i*KEY_W+:KEY_W] == take_key_q);
-      res_here[i]  = (q_key_q[i*KEY_W+:KEY_W] == res_key_q);
-    end
     covered = {N{1'b0}};
     for (e = 0; e < RSV_N; e = e + 1) begin
-      key_match[e] = {rsv_valid[e] && (ins_key_q == rsv_key[e]), take_mask_q[e] ? take_here :
-          (res_mask_q[e] ? (res_here & {QN{res_assign_q}}) : match_q[e])};
+      key_match[e] = match_q[e];
       covered = covered | key_match[e];
       same_rec[e] = first_rec({{(PICK_N - N) {1'b0}}, cand & key_match[e]}, pick_data);
     end
@@ -354,7 +367,7 @@ module aeg_rfa_rsv (
 
   // a take would jump the waiters of sets without a reservation, so it waits,
   // and also after an insert, whose record the picks do not hold yet
-  wire take = want_take && (|rsv_free) && !any_found_q && !ins_q;
+  wire take = want_take && (|rsv_free) && !any_found_q && !ins_q && !ins2_q;
   wire wait_cond = valid_p3 && !own_p3 &&
       ((read_p3 && (block_p3 || retry_pinned_p3)) || (swp_evict_p3 && swp_pinned_p3));
   wire waiter = wait_cond && !take;
@@ -363,14 +376,16 @@ module aeg_rfa_rsv (
       (swp_evict_p3 && !swp_pinned_p3));
 
   // a release passes to the oldest waiter of the set, unless a waiter of a
-  // set without a reservation is older or the waiter left in the cycle before
+  // set without a reservation is older or the waiter left in the two cycles before
   reg [RSV_N-1:0] same_ok;
 
   always @(*) begin
     for (e = 0; e < RSV_N; e = e + 1) begin
       same_ok[e] = same_first_q[e] &&
           !(rem_q && (rem_sweep_q == same_sweep_q[e]) &&
-          (rem_sweep_q ? (rem_key_q == rsv_key[e]) : (rem_id_q == same_id_q[e])));
+          (rem_sweep_q ? (rem_key_q == rsv_key[e]) : (rem_id_q == same_id_q[e]))) &&
+          !(rem2_q && (rem2_sweep_q == same_sweep_q[e]) &&
+          (rem2_sweep_q ? (rem2_key_q == rsv_key[e]) : (rem2_id_q == same_id_q[e])));
     end
   end
 
@@ -413,9 +428,31 @@ module aeg_rfa_rsv (
   wire res_assign_want = res_same || any_found_q;
   // take or insert, written so the insert term does not wait for the take
   wire p3_busy = rem_self || rel_go || take || (wait_cond && !rec_p3);
-  wire res_p2_clash = valid_p2 && (res_key == bankset_p2);
-  wire res_go = quiet_q && !p3_busy && (|res_pick) && !(res_assign_want && res_p2_clash);
+  // an op of the named set in p1 or p2 would miss the change, and its release
+  // would use picks that miss it too
+  wire res_p2_clash = (valid_p2 && (res_key == bankset_p2)) || (valid_p1 && (res_key == bankset_p1));
+  wire res_go = quiet_q && quiet2_q && !p3_busy && (|res_pick) &&
+      !(res_assign_want && res_p2_clash);
   wire res_assign = res_go && res_assign_want;
+
+  // a resolution that has waited RES_WAIT cycles holds new ops off until it
+  // is made, at most five cycles later once the pipeline has drained
+  wire res_due = |res_pick;
+  reg [WAIT_W-1:0] res_wait_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      res_wait_q <= {WAIT_W{1'b0}};
+      res_hold_q <= 1'b0;
+    end else begin
+      if (res_go || !res_due) begin
+        res_wait_q <= {WAIT_W{1'b0}};
+      end else if (res_wait_q != RES_WAIT) begin
+        res_wait_q <= res_wait_q + WAIT_ONE;
+      end
+      res_hold_q <= res_due && !res_go && (res_wait_q >= RES_WAIT - WAIT_ONE);
+    end
+  end
   wire res_sweep = res_same ? (|(pend_pick & same_sweep_q)) : any_sweep_q;
   reg [AEG_RQT_W-1:0] res_id;
 
@@ -518,6 +555,9 @@ module aeg_rfa_rsv (
       ins_q <= 1'b0;
       rem_q <= 1'b0;
       quiet_q <= 1'b0;
+      ins2_q <= 1'b0;
+      rem2_q <= 1'b0;
+      quiet2_q <= 1'b0;
     end else begin
       if (ins_q && !ins_sweep_q) begin
         present_q[ins_id_q] <= 1'b1;
@@ -528,11 +568,23 @@ module aeg_rfa_rsv (
       ins_q <= ins;
       rem_q <= rem_any;
       quiet_q <= !rem_any && !ins && !take && !rel_go && !res_go;
+      ins2_q <= ins_q;
+      rem2_q <= rem_q;
+      quiet2_q <= quiet_q;
     end
   end
 
   always @(posedge clk) begin
+    rem2_sweep_q <= rem_sweep_q;
+    rem2_id_q <= rem_id_q;
+    rem2_key_q <= rem_key_q;
+  end
+
+  always @(posedge clk) begin
     if (ins) begin
+      // no take, release or resolution of the set comes with an insert, so
+      // the p2 match still holds
+      ins_match_q <= match_p3;
       ins_sweep_q <= swp_evict_p3;
       ins_id_q <= id_p3;
       ins_key_q <= bankset_p3;
@@ -617,7 +669,22 @@ module aeg_rfa_rsv (
     end
   end
 
-  // the compares move with their records
+  // the compares follow the previous cycle's decision and move with their records
+  reg [QN-1:0] take_here;
+  reg [QN-1:0] res_here;
+  reg [QN-1:0] match_next[0:RSV_N-1];
+
+  always @(*) begin
+    for (i = 0; i < QN; i = i + 1) begin
+      take_here[i] = (q_key_q[i*KEY_W+:KEY_W] == take_key_q);
+      res_here[i]  = (q_key_q[i*KEY_W+:KEY_W] == res_key_q);
+    end
+    for (e = 0; e < RSV_N; e = e + 1) begin
+      match_next[e] = take_mask_q[e] ? take_here :
+          (res_mask_q[e] ? (res_here & {QN{res_assign_q}}) : match_q[e]);
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (e = 0; e < RSV_N; e = e + 1) begin
@@ -627,11 +694,11 @@ module aeg_rfa_rsv (
       for (e = 0; e < RSV_N; e = e + 1) begin
         for (i = 0; i < QN; i = i + 1) begin
           if (ins_q && tail_oh[i]) begin
-            match_q[e][i] <= key_match[e][QN];
+            match_q[e][i] <= ins_match_q[e];
           end else if (shift[i]) begin
-            match_q[e][i] <= (i < QN - 1) && key_match[e][(i+1)%QN];
+            match_q[e][i] <= (i < QN - 1) && match_next[e][(i+1)%QN];
           end else begin
-            match_q[e][i] <= key_match[e][i];
+            match_q[e][i] <= match_next[e][i];
           end
         end
       end

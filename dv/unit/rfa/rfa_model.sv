@@ -151,6 +151,9 @@ package rfa_model_pkg;
   // waiting reads and sweeps in arrival order (Filter entries, Set reservations)
   localparam int RSV_N = 4;
   localparam int WAIT_N = 112;
+  // an overdue resolution holds new ops off (Filter entries, Passing on)
+  localparam int RES_WAIT = 16;
+  localparam int RES_BOUND = RES_WAIT + 5;
 
   typedef struct packed {
     logic valid;
@@ -168,12 +171,16 @@ package rfa_model_pkg;
     logic [9:0] key;
   } rec_t;
 
-  // the state now, and as it stood one and two cycles before
+  // the state now, and as it stood one, two and three cycles before
   rsv_t rsv[RSV_N];
   rec_t wq[$];
+  rsv_t prev2_rsv[RSV_N];
+  rec_t prev2_wq[$];
   rsv_t prev_rsv[RSV_N];
   rec_t prev_wq[$];
   rsv_t before_rsv[RSV_N];
+  // the table before the last resolution, as the op then in p2 saw it
+  rsv_t seen_rsv[RSV_N];
   rec_t before_wq[$];
 
   // record changes and reservation changes of the previous and this cycle
@@ -181,11 +188,23 @@ package rfa_model_pkg;
   bit last_rem;
   rec_t last_rem_rec;
   bit last_ins;
+  bit last_quiet2;
+  bit last_rem2;
+  rec_t last_rem2_rec;
+  bit last_ins2;
   bit cyc_rem;
   rec_t cyc_rem_rec;
   bit cyc_ins;
   bit cyc_table;
   int unsigned swait_count;
+
+  // cycles a resolution has been due, and the hold of new ops it causes
+  int res_wait;
+  bit res_due;
+  int res_due_run;
+  int res_due_max;
+  bit res_hold;
+  int n_res_hold;
 
   // what the last call changed, for the bench's counts
   bit ev_take;
@@ -203,7 +222,13 @@ package rfa_model_pkg;
     wq.delete();
     foreach (prev_rsv[i]) prev_rsv[i] = '0;
     prev_wq.delete();
+    foreach (prev2_rsv[i]) prev2_rsv[i] = '0;
+    prev2_wq.delete();
+    last_quiet2 = 0;
+    last_rem2 = 0;
+    last_ins2 = 0;
     foreach (before_rsv[i]) before_rsv[i] = '0;
+    foreach (seen_rsv[i]) seen_rsv[i] = '0;
     before_wq.delete();
     last_quiet = 0;
     last_rem = 0;
@@ -212,6 +237,12 @@ package rfa_model_pkg;
     cyc_ins = 0;
     cyc_table = 0;
     swait_count = 0;
+    res_wait = 0;
+    res_due = 0;
+    res_due_run = 0;
+    res_due_max = 0;
+    res_hold = 0;
+    n_res_hold = 0;
   endfunction
 
   function automatic int rsv_find(logic [9:0] key);
@@ -224,6 +255,14 @@ package rfa_model_pkg;
     int i;
     i = rsv_find(key);
     return i >= 0 && (rsv[i].pend || rsv[i].sweep || rsv[i].id != id);
+  endfunction
+
+  // a resolution in the p2 cycle of a read is not seen by that read
+  function automatic bit rsv_refused_at_p2(logic [9:0] key, logic [6:0] id);
+    foreach (seen_rsv[i])
+      if (seen_rsv[i].valid && seen_rsv[i].key == key)
+        return seen_rsv[i].pend || seen_rsv[i].sweep || seen_rsv[i].id != id;
+    return 0;
   endfunction
 
   function automatic bit rsv_holds(logic [9:0] key, logic [6:0] id);
@@ -264,18 +303,18 @@ package rfa_model_pkg;
   endfunction
 
   // oldest record of the set of entry e, and of a set without a reservation,
-  // as the records stood two cycles before
+  // as the records stood three cycles before
   function automatic int pick_same(int e);
-    if (!prev_rsv[e].valid) return -1;
-    foreach (prev_wq[i]) if (prev_wq[i].key == prev_rsv[e].key) return i;
+    if (!prev2_rsv[e].valid) return -1;
+    foreach (prev2_wq[i]) if (prev2_wq[i].key == prev2_rsv[e].key) return i;
     return -1;
   endfunction
 
   function automatic int pick_any();
-    foreach (prev_wq[i]) begin
+    foreach (prev2_wq[i]) begin
       bit cov;
       cov = 0;
-      foreach (prev_rsv[e]) if (prev_rsv[e].valid && prev_rsv[e].key == prev_wq[i].key) cov = 1;
+      foreach (prev2_rsv[e]) if (prev2_rsv[e].valid && prev2_rsv[e].key == prev2_wq[i].key) cov = 1;
       if (!cov) return i;
     end
     return -1;
@@ -324,28 +363,29 @@ package rfa_model_pkg;
     anyp = pick_any();
     rel = own && (is_swp ? !swp_pinned : served);
     want_take = !held && (is_swp ? swp_pinned : retry_pinned);
-    // a record made in the cycle before is not yet in the picks
-    take = want_take && lowest_free() >= 0 && anyp < 0 && !last_ins;
+    // a record made in the two cycles before is not yet in the picks
+    take = want_take && lowest_free() >= 0 && anyp < 0 && !last_ins && !last_ins2;
     waiter = !own && !take && (is_swp ? swp_pinned : (refused || retry_pinned));
 
     if (rel) begin
       int s;
       bit ok;
       s = pick_same(e);
-      ok = s >= 0 && (anyp < 0 || s < anyp) && !(last_rem && rec_same(last_rem_rec, prev_wq[s]));
+      ok = s >= 0 && (anyp < 0 || s < anyp) && !(last_rem && rec_same(last_rem_rec, prev2_wq[s])) &&
+          !(last_rem2 && rec_same(last_rem2_rec, prev2_wq[s]));
       ev_release = 1;
       ev_key = key;
       rsv[e].swait = 0;
       cyc_table = 1;
       if (ok) begin
         rsv[e].pend = 0;
-        rsv[e].sweep = prev_wq[s].sweep;
-        rsv[e].id = prev_wq[s].id;
-        rec_remove(prev_wq[s]);
+        rsv[e].sweep = prev2_wq[s].sweep;
+        rsv[e].id = prev2_wq[s].id;
+        rec_remove(prev2_wq[s]);
         cyc_rem = 1;
-        cyc_rem_rec = prev_wq[s];
+        cyc_rem_rec = prev2_wq[s];
         ev_pass = 1;
-        ev_rec = prev_wq[s];
+        ev_rec = prev2_wq[s];
       end else rsv[e].pend = 1;
     end else if (own) begin
       bit cond;
@@ -382,8 +422,18 @@ package rfa_model_pkg;
   endfunction
 
   // resolution of a pending or free reservation, in cycles without other changes
-  function automatic void rsv_tick_end(bit p2_valid, logic [9:0] p2_key);
-    if (last_quiet && !cyc_rem && !cyc_ins && !cyc_table) begin
+  function automatic void rsv_tick_end(bit p2_valid, logic [9:0] p2_key, bit p1_valid,
+                                       logic [9:0] p1_key);
+    bit due;
+    bit go;
+    go = 0;
+    due = 0;
+    foreach (before_rsv[i]) begin
+      if (before_rsv[i].valid && before_rsv[i].pend) due = 1;
+      if (!before_rsv[i].valid && pick_any() >= 0) due = 1;
+    end
+    seen_rsv = rsv;
+    if (last_quiet && last_quiet2 && !cyc_rem && !cyc_ins && !cyc_table) begin
       int t;
       int anyp;
       bit pend;
@@ -400,12 +450,13 @@ package rfa_model_pkg;
         s = pend ? pick_same(t) : -1;
         same = s >= 0 && (anyp < 0 || s < anyp);
         assign_want = same || anyp >= 0;
-        k = same ? rsv[t].key : (anyp >= 0 ? prev_wq[anyp].key : 10'd0);
-        if (!(assign_want && p2_valid && p2_key == k)) begin
+        k = same ? rsv[t].key : (anyp >= 0 ? prev2_wq[anyp].key : 10'd0);
+        if (!(assign_want && ((p2_valid && p2_key == k) || (p1_valid && p1_key == k)))) begin
+          go = 1;
           cyc_table = 1;
           if (assign_want) begin
             rec_t w;
-            w = same ? prev_wq[s] : prev_wq[anyp];
+            w = same ? prev2_wq[s] : prev2_wq[anyp];
             rsv[t] = '0;
             rsv[t].valid = 1;
             rsv[t].sweep = w.sweep;
@@ -423,10 +474,26 @@ package rfa_model_pkg;
         end
       end
     end
+    // the hold of the next cycle, and how long this resolution has waited
+    res_due = due && !go;
+    res_hold = due && !go && res_wait >= RES_WAIT - 1;
+    if (res_hold) n_res_hold++;
+    if (go || !due) res_wait = 0;
+    else if (res_wait < RES_WAIT) res_wait++;
+    if (due && !go) begin
+      res_due_run++;
+      if (res_due_run > res_due_max) res_due_max = res_due_run;
+    end else res_due_run = 0;
+    last_quiet2 = last_quiet;
+    last_rem2 = last_rem;
+    last_rem2_rec = last_rem_rec;
+    last_ins2 = last_ins;
     last_quiet = !cyc_rem && !cyc_ins && !cyc_table;
     last_rem = cyc_rem;
     last_ins = cyc_ins;
     last_rem_rec = cyc_rem_rec;
+    prev2_rsv = prev_rsv;
+    prev2_wq = prev_wq;
     prev_rsv = before_rsv;
     prev_wq = before_wq;
   endfunction

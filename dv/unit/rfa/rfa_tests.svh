@@ -754,6 +754,62 @@
     check_wait_bound();
   endtask
 
+  // six sets of one active way each, kept pinned by hot reads, so that
+  // reservations are released and passed while refused reads of the other
+  // sets keep making records. every resolution must come within its bound,
+  // which the bench checks in every cycle, and every waiter within its own.
+  task automatic t_starve_resolve(int cycles);
+    wait_init();
+    auto_retire = 1;
+    auto_free = 1;
+    trk_life_min = 20;
+    trk_life_max = 120;
+    slot_life_max = 60;
+    gap_pct = 0;
+    starve_mode = 1;
+    reenter = 1;
+    rsv_bound = trk_life_max + 1000;
+    waiter_tag = 1000;
+    cfg_way_mask <= 8'h01;
+    wait_cycles(2);
+    begin
+      logic [7:0] base;
+      base = 8'(rnd());
+      for (int i = 0; i < 8; i++) starve_keys[i] = {base + 8'(i), 2'(i)};
+    end
+    starve_key_n = 8;
+    for (int i = 0; i < 3; i++) hot_tag[i] = 1 + i;
+    hot_n = 3;
+    hot_pct = 90;
+    waiter_pm = 300;
+    res_press = 1;
+    starve_on = 1;
+    wait_cycles(cycles);
+
+    // no new reads, every waiting read is served
+    starve_on = 0;
+    begin
+      longint start;
+      bit busy;
+      start = cyc;
+      do begin
+        @(posedge clk);
+        busy = 0;
+        foreach (id_busy[k]) if (id_busy[k]) busy = 1;
+      end while (busy && cyc - start < 20000);
+      if (busy) fail("starve.drain", "reads still waiting 20000 cycles after the traffic stopped");
+    end
+    reenter = 0;
+    parked.delete();
+    starve_key_n = 0;
+    res_press = 0;
+    cfg_way_mask <= 8'hFF;
+    if (n_rsv_take == 0) fail("vacuous", "no reservation taken");
+    if (n_rsv_assign == 0) fail("vacuous", "no reservation resolved to a waiter");
+    if (res_due_max <= RES_WAIT) fail("vacuous", $sformatf("no resolution waited past %0d cycles", RES_WAIT));
+    check_wait_bound();
+  endtask
+
   // every read that waited with a record is served within (n + 2) * H, where n
   // records were ahead of it and H = L + 2B + (R + 2)T + 8V (Filter entries,
   // Passing on), from the figures this bench gave the design
@@ -1155,6 +1211,7 @@
       "rsv_slot": t_rsv_slot();
       "rsv_take_order": t_rsv_take_order();
       "random_starve": t_random_starve(30000);
+      "starve_resolve": t_starve_resolve(20000);
       "random": begin
         gap_pct = 25;
         cancel_pct = 5;

@@ -364,6 +364,11 @@ module tb_rfa;
   bit starve_mode;
   bit starve_on;
   logic [9:0] starve_key;
+  // more contended sets, one drawn per read when starve_key_n is set
+  logic [9:0] starve_keys[8];
+  int starve_key_n;
+  // while a resolution is due, fresh reads refused by the other reservations
+  bit res_press;
   int hot_tag[8];
   int hot_n;
   int hot_pct;
@@ -576,7 +581,7 @@ module tb_rfa;
     h = find_way(r.addr);
     e = (h >= 0) ? filt[b][s][h] : '0;
     tag = $sformatf("seq=%0d type=%0d addr=%h acc=%0d", r.seq, r.typ, r.addr, r.t_acc);
-    refused = is_read(r.typ) && rsv_refuses(set_key(r.addr), r.id);
+    refused = is_read(r.typ) && rsv_refused_at_p2(set_key(r.addr), r.id);
     // a filtered read that hits an Unknown entry while its learning tracker is outstanding
     waiting = is_read(r.typ) && !refused && h >= 0 && r.filter_en && e.st == AEG_RS_UNK &&
         r.learn[h];
@@ -864,9 +869,16 @@ module tb_rfa;
   function automatic void rsv_resolve();
     bit p2_valid;
     logic [9:0] p2_key;
+    bit p1_valid;
+    logic [9:0] p1_key;
     p2_valid = inflight.exists(cyc - 3) && !inflight[cyc - 3].cancelled;
     p2_key = p2_valid ? inflight[cyc - 3].addr[15:6] : 10'd0;
-    rsv_tick_end(p2_valid, p2_key);
+    // the op in p1 counts even when it is cancelled there
+    p1_valid = inflight.exists(cyc - 2);
+    p1_key = p1_valid ? inflight[cyc - 2].addr[15:6] : 10'd0;
+    rsv_tick_end(p2_valid, p2_key, p1_valid, p1_key);
+    if (res_due_run > RES_BOUND)
+      fail("rsv.resolve_bound", $sformatf("a resolution due for %0d cycles, bound %0d", res_due_run, RES_BOUND));
     if (ev_assign) begin
       n_rsv_assign++;
       rsv_wake_exp = 1;
@@ -1195,6 +1207,7 @@ module tb_rfa;
       end
     end
     if (n_hs > 1) fail("arb", $sformatf("%0d ops accepted in one cycle", n_hs));
+    if (n_hs >= 1 && res_hold) fail("rsv.hold", "op accepted while an overdue resolution holds the pipeline");
     if (n_hs >= 1 && !init_seen) fail("init", "op accepted before rfa_init_done");
     if (hs_ch >= 0) begin
       logic [66:0] op;
@@ -1237,6 +1250,8 @@ module tb_rfa;
       if (ch_valid[c] && !(c == hs_ch)) begin
         if (init_seen && prev_acc_cyc == cyc - 1 && ch_op[c][19:10] == prev_acc_set) n_same_set_block++;
         if (ch_wait_from[c] < 0 && init_seen) ch_wait_from[c] = cyc;
+        // cycles held for a resolution do not count against the guard
+        if (res_hold && ch_wait_from[c] >= 0) ch_wait_from[c]++;
         if (c != CH_MRG && ch_wait_from[c] >= 0) begin
           if (cyc - ch_wait_from[c] > n_starve_max) n_starve_max = int'(cyc - ch_wait_from[c]);
           if (cyc - ch_wait_from[c] > ((c == CH_SWP) ? SWEEP_LIMIT : AEG_STARVE_LIMIT))
@@ -1450,16 +1465,29 @@ module tb_rfa;
   // of a new region of that set
   function automatic void starve_traffic();
     int id;
+    logic [9:0] key;
+    key = (starve_key_n > 0) ? starve_keys[urange(0, starve_key_n - 1)] : starve_key;
     if (hot_n > 0 && chq[CH_REQ].size() < 2 && chance(hot_pct)) begin
       id = alloc_id();
       if (id >= 0)
         void'(push(CH_REQ, mk_op(chance(50) ? AEG_OP_RD_SHARED : AEG_OP_RD_OWN,
-                                 {26'(hot_tag[urange(0, hot_n - 1)]), starve_key, 6'(urange(0, 63))}, id)));
+                                 {26'(hot_tag[urange(0, hot_n - 1)]), key, 6'(urange(0, 63))}, id)));
+    end
+    if (res_press && res_due && chq[CH_REQ].size() < 4) begin
+      int k;
+      k = urange(0, RSV_N - 1);
+      if (rsv[k].valid && !rsv[k].pend) begin
+        id = alloc_id();
+        if (id >= 0) begin
+          void'(push(CH_REQ, mk_op(AEG_OP_RD_SHARED, {26'(waiter_tag), rsv[k].key, 6'(urange(0, 63))}, id)));
+          waiter_tag++;
+        end
+      end
     end
     if (waiter_pm > 0 && chq[CH_REQ].size() < 2 && int'(rnd() % 1000) < waiter_pm) begin
       id = alloc_id();
       if (id >= 0) begin
-        void'(push(CH_REQ, mk_op(AEG_OP_RD_SHARED, {26'(waiter_tag), starve_key, 6'(urange(0, 63))}, id)));
+        void'(push(CH_REQ, mk_op(AEG_OP_RD_SHARED, {26'(waiter_tag), key, 6'(urange(0, 63))}, id)));
         waiter_tag++;
       end
     end
@@ -1637,6 +1665,8 @@ module tb_rfa;
     reenter = 0;
     starve_mode = 0;
     starve_on = 0;
+    starve_key_n = 0;
+    res_press = 0;
     hot_n = 0;
     waiter_pm = 0;
     rsv_bound = 0;
@@ -1686,8 +1716,9 @@ module tb_rfa;
     $display("reservations taken=%0d released=%0d release_wakes=%0d refused_reads=%0d learn_waits=%0d longest_hold=%0d longest_read_wait=%0d (tag %0d)",
              n_rsv_take, n_rsv_release, n_rsv_wake, n_refused, n_learn_wait, rsv_hold_max, read_wait_max,
              read_wait_tag);
-    $display("passing passed=%0d assigned=%0d freed=%0d slot_bars=%0d longest_record_wait=%0d most_ahead=%0d",
-             n_rsv_pass, n_rsv_assign, n_rsv_free, n_slot_bar, rec_wait_max, wait_ahead_max);
+    $display("passing passed=%0d assigned=%0d freed=%0d slot_bars=%0d longest_record_wait=%0d most_ahead=%0d longest_resolution_wait=%0d held_cycles=%0d",
+             n_rsv_pass, n_rsv_assign, n_rsv_free, n_slot_bar, rec_wait_max, wait_ahead_max, res_due_max,
+             n_res_hold);
     if (errors == 0) $display("PASS %s seed=%0d results=%0d rows=%0d", test_name, seed, n_res, n_rows_checked);
     else begin
       foreach (err_kind[k]) $display("  %s: %0d", k, err_kind[k]);
