@@ -582,9 +582,9 @@ module aeg_rfa_rsv (
 
   always @(posedge clk) begin
     if (ins) begin
-      // no take, release or resolution of the set comes with an insert, so
-      // the p2 match still holds
-      ins_match_q <= match_p3;
+      // the p2 match still holds, but for a resolution in the op's p2 cycle,
+      // which may free or move the entry of its set
+      ins_match_q <= match_p3 & ~res_mask_q;
       ins_sweep_q <= swp_evict_p3;
       ins_id_q <= id_p3;
       ins_key_q <= bankset_p3;

@@ -810,9 +810,10 @@
     check_wait_bound();
   endtask
 
-  // every read that waited with a record is served within (n + 2) * H, where n
-  // records were ahead of it and H = L + 2B + (R + 2)T + 8V (Filter entries,
-  // Passing on), from the figures this bench gave the design
+  // every read that waited with a record is served within (n + 2)(H + 22),
+  // where n records were ahead of it, H = L + 2B + (R + 2)T + 8V and 22 covers
+  // a resolution and its wake (Filter entries, Waiting bound), from the
+  // figures this bench gave the design
   task automatic check_wait_bound();
     longint h;
     longint worst;
@@ -822,7 +823,7 @@
     worst = 0;
     foreach (wait_log[i]) begin
       longint bound;
-      bound = longint'(wait_log[i].ahead + 2) * h;
+      bound = longint'(wait_log[i].ahead + 2) * (h + RES_BOUND + 1);
       if (real'(wait_log[i].cycles) / real'(bound) > ratio) begin
         ratio = real'(wait_log[i].cycles) / real'(bound);
         worst = i;
