@@ -756,9 +756,10 @@ released reservation that has not yet been passed on is pending.
 4. The holder's reads are looked up as usual. A read reservation is released
    when a read of the holder hits or allocates. A sweep reservation is
    released when a sweep op of the set does not have to revisit it.
-5. A reservation is taken only when the set holds none, one is free, and no
-   read or sweep waits in a set that holds none (Passing on). A read or sweep
-   that takes none becomes a waiter instead.
+5. A reservation is taken only when the set holds none, one is free, no
+   read or sweep waits in a set that holds none as the pass sees the records
+   (Passing on), and no record was made in the two cycles before. A read or
+   sweep that takes none becomes a waiter instead.
 
 Snoops, evictions, merges and departure sweeps are never refused and take no
 reservation. A replayed read sends its request again without a lookup, so it
@@ -782,18 +783,25 @@ waiter takes or is passed a reservation. A holder has no record.
 When a reservation is released, it passes in the same P3 to the oldest
 record of its set, whose tracker or sweep becomes the holder. When there is
 no such record, when a record of a set without a reservation is older, or
-when the op of the cycle before removed that record, the reservation is left
-pending. The pass sees the records and reservations as they stood two cycles
-before the release.
+when that record was removed in one of the two cycles before, the
+reservation is left pending. The pass sees the records and reservations as
+they stood three cycles before the release.
 
-A pending reservation, and a free reservation while a record of a set
-without a reservation exists, is resolved in the first cycle in which neither
-the op in P3 nor the cycle before changed a record or a reservation, and in
-which the op in P2 is not of the set that the resolution would name. It
-passes to the older of the oldest record of its own set and the oldest record
-of a set without a reservation, and in the second case it then holds that
-record's set. A pending reservation with neither is freed. Pending
-reservations are resolved first, the lowest one first, one per cycle.
+A resolution is due while a reservation is pending, and while one is free
+and a record of a set without a reservation exists as the pass would see it.
+It is made in the first cycle in which neither the op in P3 nor either of
+the two cycles before changed a record or a reservation, and in which
+neither the op in P2 nor the op in P1 is of the set that the resolution
+would name. It passes to the older of the oldest record of its own set and
+the oldest record of a set without a reservation, and in the second case it
+then holds that record's set. A pending reservation with neither is freed.
+Pending reservations are resolved first, the lowest one first, one per
+cycle.
+
+A resolution that has been due for 16 cycles without being made holds the
+filter: no op channel is ready until the resolution is made. The pipeline
+then empties, so the resolution comes at most five cycles later, and every
+resolution is made within 21 cycles of the first cycle in which it was due.
 
 A release, a pass and a resolution pulse ``rfa_rsv_wake_*`` in the next
 cycle with the set of the reservation and, when a read tracker now holds it,
@@ -848,14 +856,13 @@ presence bits per visit. A holder that hits an Unknown entry waits for the
 tracker whose lookup found it, which has looked up already.
 
 A waiter with n records ahead of it when its record was made is served
-within (n + 2) H. Every reservation that is passed on or resolved while it
-waits goes to an older record or to it, each record ahead and each holder of
-its set when it arrived keeps a reservation for at most H, and no read takes
-a reservation while it waits in a set without one. Because there are at most
-111 records ahead, a read of a pinned set is served within 113 H. The
-resolution of a pending reservation adds the cycles in which records or
-reservations change, each of which serves a waiter, records one or moves a
-reservation.
+within (n + 2)(H + 22). Every reservation that is passed on or resolved
+while it waits goes to an older record or to it, each record ahead and each
+holder of its set when it arrived keeps a reservation for at most H, and no
+read takes a reservation while it waits in a set without one. A reservation
+that is released without a pass is resolved within 21 cycles and wakes its
+new holder one cycle later (Passing on). Because there are at most 111
+records ahead, a read of a pinned set is served within 113 (H + 22).
 
 Back-invalidation
 -----------------
@@ -1238,7 +1245,8 @@ Op sources in falling priority: initialization (internal), ``rqt_mrg``,
 than the highest and ``biv_swp`` is granted within 16 cycles. ``biv_swp`` is
 granted only in a cycle in which no op of the other channels can be taken,
 until it has waited 12 cycles, and a waiting sweep op is granted within 24
-cycles. While foreground ops keep the pipeline busy a sweep therefore takes
+cycles. Cycles in which a reservation resolution holds the filter (Filter
+entries, Passing on) are not counted in these bounds. While foreground ops keep the pipeline busy a sweep therefore takes
 about one op in 14. ``rqt_cancel_p1`` kills the op in P1 when it came from
 ``rqt_req_op``, and the op then has no effect and no result.
 

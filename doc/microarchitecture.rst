@@ -241,7 +241,8 @@ is dropped when a registered copy of the drain shows that it drained, because
 whether it drains is known only after the grant.
 
 The starvation guard marks a source urgent after 6 cycles of waiting and serves
-the oldest urgent source first, which keeps every grant within 16 cycles. When
+the oldest urgent source first, which keeps every grant within 16 cycles of
+enable. When
 the oldest urgent op is held by the same-set wait or a full bank, a foreground
 op to another bank is granted in its place, which cannot delay the urgent op.
 The sweep channel is granted only when no foreground op can be taken, and it
@@ -255,48 +256,62 @@ busy. On an allocation the replacement pointer moves to the way after the one
 allocated.
 
 The set reservations are a four-entry table (``aeg_rfa_rsv``) of bank and
-set, holder tracker, a sweep bit, a pending bit and a slot-wait bit. A read
-is compared with every entry in P2, and the refusal is registered for P3,
-where the replacement logic turns it into Retry with no hit and no
-allocation. The P2 compare is exact because only ops of the same set and the
-resolution change its entry. Ops of one set are two cycles apart, and the
-resolution waits while an op of the set it would name is in P2. Takes,
-releases and passes are written at the end of P3, and a take uses the lowest
-entry that is free in P3, so it sees a take by the op one cycle ahead.
+set, holder tracker, a sweep bit, a pending bit and a slot-wait bit. Every
+reservation decision (take, release, pass, resolution, record insert and
+removal) is made in P3 and registered, and is applied to the table, the
+records, the record compares and the presence bits in the next cycle. The
+decisions of that next cycle and the P2 compare read the table through a
+view, the table registers with the registered decision laid over them, so
+they see every earlier decision. The view is a few gates on four entries,
+and no decision reaches a record, a compare or a tracker id in its own
+cycle.
+
+A read is compared with every entry of the view in P2, and the refusal is
+registered for P3, where the replacement logic turns it into Retry with no
+hit and no allocation. The P2 compare is exact because only ops of the same
+set and the resolution change its entry. Ops of one set are two cycles
+apart, and the resolution waits while an op of the set it would name is in
+P1 or P2. A take uses the lowest entry that is free in the view, so it sees
+a take by the op one cycle ahead.
 
 The waiters are kept in a queue of 112 records (tracker or sweep, bank and
 set) with the oldest in entry 0. A read's record is found through a presence
-bit per tracker, which is written in P3. The queue itself is written one
-cycle later from a registered insert and a registered removal. The record to
-remove is searched in the cycle of the decision, in the places that the
-records take after that cycle's move, and the search result is registered,
-so the next cycle closes the gap with a prefix OR from a register. The op in
-P3 and the resolution are searched apart, because the choice between them
-comes late. At most one record is added and one removed per cycle. The op in
-P3 adds or removes at most one, and the resolution removes one only in
-cycles in which the op in P3 removes none. A sweep's record is searched in
-P2 and registered for P3.
+bit per tracker, and the registered insert and removal are laid over that
+bit for the op in P3. The queue is written one cycle after the decision. The
+record to remove is searched in that cycle, from the registered removal, in
+the places that the records take after the cycle's move, and the search
+result is registered, so the following cycle closes the gap with a prefix OR
+from a register. At most one record is added and one removed per decision,
+never both. A sweep's record is searched in P2, with the removal searched in
+that cycle left out, and registered for P3. The reservation compare of an
+inserted record is its own P2 compare, less an entry that a resolution in
+that P2 cycle freed or moved.
 
 The compares of every record with the four reserved sets are registers kept
-beside the records. They move with the records and are redone for the one
-reservation that changes its set in a cycle (a take or a resolution), from
-the records before the move. Every cycle the queue, with the pending insert
-at its tail and the pending removal left out, is searched for the oldest
-record of each reserved set and for the oldest record of a set without a
-reservation, each a tree of two-way choices over 128 places. The picks are
-registered and steer the table only in the next cycle. A release uses the
-pick of its entry, and is left pending when the pick of a set without a
-reservation is older or when the removal of the cycle before names the
-picked record. The picks miss the changes of the cycle before, so the
-resolution of pending and free entries runs only in a cycle that follows a
-cycle without record or reservation changes and whose own P3 op changes
-neither, and an added record counts as a change. A take is refused in the
-cycle after a record was added, because that record is not yet in the picks
-and may belong to a set without a reservation. The read or sweep becomes a
-waiter instead, and the next resolution gives the free entry to the oldest
-waiter. The take gains one register input, and the insert joins the
-resolution gate beside the removal of the op in P3, which it matches in
-depth.
+beside the records. They move with the records and are redone, from the
+registered decision, for the one reservation that changes its set (a take or
+a resolution). Every cycle the queue is searched for the oldest record of
+each reserved set and for the oldest record of a set without a reservation,
+each a tree of two-way choices over 128 places, from the compare registers
+alone. The picks are registered and steer the decisions of the next cycle,
+so a decision sees the records and reservations left by the decisions of
+three cycles before. A release uses the pick of its entry, and is left
+pending when the pick of a set without a reservation is older or when the
+removal of either of the two decisions before names the picked record. A
+take is refused when a record was added by either of the two decisions
+before, because that record may belong to a set without a reservation and
+is not yet in the picks. The read or sweep becomes a waiter instead. A
+resolution runs only after two decisions without record or reservation
+changes and when the op in P3 changes neither, so its picks are exact. The
+P1 term of its set check keeps the new holder's first op out of P3 until the
+picks include the resolution.
+
+A resolution that stays due counts its cycles. After 16 it raises a
+registered hold that drops the arbiter's enable, so no channel is ready, and
+the hold ends when the resolution is made. The pipeline empties within three
+cycles and the two decisions before the resolution must be quiet, which
+bounds the hold at five cycles. The arbiter's starvation counters stand
+still while enable is low.
 
 The wake of a release, pass or resolution is registered and pulses
 ``rfa_rsv_wake_*`` in the result cycle of the op that released it, or in the
@@ -344,12 +359,33 @@ registered state and adds one gate to the free-slot input of P3.
      - records that stay after the removal registered for the picks
      - -4.7
      - 51.2
+   * - 7
+     - the same design before the next rounds (seed 0 only)
+     - -129.6
+     - 50.4
+   * - 8
+     - decisions registered, the registered decision laid over the compares
+       for the picks
+     - -233.0
+     - 0.7
+   * - 9
+     - picks from the compare registers alone, three decisions behind
+     - -51.3
+     - -69.6
+   * - 10
+     - insert compare taken from P2
+     - -22.1
+     - 45.6
 
 ``aeg_biv`` was not changed in these rounds, so its spread from -131.5 ps to
-78.2 ps is the spread of the synthesis runs themselves. In every round the
-worst path of ``aeg_rfa`` was in ``aeg_rfa_rsv`` and began at a register
-that fans out to every record, behind the unbuffered fan-out that the
-synthesis figure charges.
+78.2 ps is the spread of the synthesis runs themselves. Rounds 7 to 10 ran
+with seed 0 only. Up to round 8 the worst path of ``aeg_rfa`` was in
+``aeg_rfa_rsv`` and began at a register that fans out to every record,
+behind the unbuffered fan-out that the synthesis figure charges. In round 7
+it ran from the reservation valid bits through the take, the pass and the
+resolution into the tracker ids of the table. In round 10 it runs from the
+write-buffer state through the grant into the macro address, outside the
+reservation logic.
 
 .. list-table:: Reservation events (``aeg_rfa_rsv``)
    :header-rows: 1
@@ -366,6 +402,10 @@ synthesis figure charges.
    * - ``res_go``, ``res_assign``
      - A pending or free entry is resolved, and given to ``res_id`` for the
        set ``res_key``
+   * - ``take_mask_q``, ``rel_mask_q``, ``res_mask_q``, ``rem_q``, ``ins_q``
+     - The decisions of the previous cycle, applied in this one
+   * - ``res_hold_q``
+     - An overdue resolution holds the arbiter
    * - ``ins``, ``rem_any``
      - A waiter record is added, or removed
 

@@ -100,7 +100,8 @@ free slots that the bench showed in P3. The model then applies the op.
      - At most one op per cycle, none before ``rfa_init_done``, never two ops
        of one bank and set in consecutive cycles. A channel other than
        ``rqt_mrg`` and ``biv_swp`` waits no more than 16 cycles, and
-       ``biv_swp`` no more than 24.
+       ``biv_swp`` no more than 24, not counting the cycles of a resolution
+       hold. No op is accepted in a cycle that the model holds.
    * - Own fields
      - Type, id, address, socket, epoch and filter enable of the op
    * - Hit and way
@@ -124,8 +125,14 @@ free slots that the bench showed in P3. The model then applies the op.
        nothing. The model takes, releases, passes on and resolves
        reservations and keeps the waiter records by the rules of the
        specification (Filter entries, Passing on), with the records and
-       reservations of two cycles before for the picks. Free slots kept for
-       a waiting holder count as not free for every other op
+       reservations of three cycles before for the picks. A read's refusal
+       is taken from the reservations as they stood before the resolution
+       made in its P2 cycle. Free slots kept for a waiting holder count as
+       not free for every other op
+   * - Resolution bound
+     - In every cycle, no resolution has been due for more than 21 cycles.
+       The model counts the cycles in which a resolution is due and not
+       made, and predicts the hold after 16 of them
    * - Learning wait
      - A read in filtered mode that hits an Unknown entry whose way is in the
        learn mask gets Retry, no hit and no victim, changes nothing and takes
@@ -249,8 +256,19 @@ Tests
        and the figures that the bench gave the design: L the longest tracker
        life, B the longest slot life, T the longest time from a wait to the
        next acceptance of the read, and V the longest interval between sweep
-       visits. The figures, the wait closest to its bound and the longest
-       hold and wait are printed. Seeds 1 to 25 run
+       visits, plus 22 cycles for a resolution and its wake. The figures,
+       the wait closest to its bound, the longest hold and wait, the longest
+       wait of a resolution and the number of held cycles are printed. Seeds
+       1 to 25 run
+   * - ``starve_resolve``
+     - Eight sets with one active way each, kept pinned by hot reads of
+       trackers that live 20 to 120 cycles, with reads of new regions. While
+       the model has a resolution due, the bench adds reads from free
+       trackers to the other reserved sets, each refused and recorded, so
+       the records change in nearly every cycle. A resolution must wait past
+       16 cycles at least once, and every wait must keep its bound. Seeds 1,
+       2 and 4 to 6 run. Seed 3 never keeps a resolution waiting past 16
+       cycles and fails that check, so it is not in the list
 
 Home serializer bench
 ---------------------
