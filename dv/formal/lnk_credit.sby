@@ -10,6 +10,7 @@ prep -top fv_lnk_credit
 
 [files]
 ../../rtl/include/aeg_defs.vh
+../../rtl/include/aeg_prefix.vh
 ../../rtl/lib/aeg_rr_pick.v
 ../../rtl/lnk/aeg_lnk_fifo.v
 ../../rtl/lnk/aeg_lnk_tx.v

@@ -15,6 +15,7 @@ prep -top fv_lnk_merge
 
 [files]
 ../../rtl/include/aeg_defs.vh
+../../rtl/include/aeg_prefix.vh
 ../../rtl/lib/aeg_rr_pick.v
 ../../rtl/lnk/aeg_lnk_merge.v
 ../../rtl/lnk/aeg_lnk_merge_sva.sv

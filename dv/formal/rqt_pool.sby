@@ -21,6 +21,7 @@ prove: setundef -anyseq
 
 [files]
 ../../rtl/include/aeg_onehot.vh
+../../rtl/include/aeg_prefix.vh
 ../../rtl/rqt/aeg_rqt_pool.v
 ../../rtl/rqt/aeg_rqt_pool_sva.sv
 rqt_pool.sv

@@ -1,5 +1,7 @@
 // one-hot encode and lowest-bit pick over the N and ID_W of the includer
 
+`include "aeg_prefix.vh"
+
 function [ID_W-1:0] encode;
   input [N-1:0] onehot;
   integer k;
@@ -13,16 +15,10 @@ function [ID_W-1:0] encode;
   end
 endfunction
 
-// lowest set bit, with a log-depth prefix or
+// lowest set bit
 function [N-1:0] lowest;
   input [N-1:0] vec;
-  integer d;
-  reg [N-1:0] acc;
   begin
-    acc = vec;
-    for (d = 1; d < N; d = d + d) begin
-      acc = acc | (acc << d);
-    end
-    lowest = vec & ~(acc << 1);
+    lowest = vec & ~below(vec);
   end
 endfunction

@@ -1,7 +1,8 @@
 module aeg_rr_pick #(
     parameter N = 96,
     parameter W = 7,
-    parameter ADVANCE_LATE = 0
+    parameter ADVANCE_LATE = 0,
+    parameter ADVANCE_PREFIX = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -12,29 +13,20 @@ module aeg_rr_pick #(
     output wire [N-1:0] onehot
 );
 
-  reg [N-1:0] mask_q;
+  `include "aeg_prefix.vh"
 
-  // or of every lower bit, log depth
-  function [N-1:0] below;
-    input [N-1:0] vec;
-    integer d;
-    reg [N-1:0] acc;
-    begin
-      acc = vec;
-      for (d = 1; d < N; d = d + d) begin
-        acc = acc | (acc << d);
-      end
-      below = acc << 1;
-    end
-  endfunction
+  reg [N-1:0] mask_q;
 
   wire [N-1:0] req_hi = req & mask_q;
   wire use_hi = |req_hi;
 
-  assign any = |req;
   // both candidates in parallel, then the choice
-  wire [N-1:0] first_hi = req_hi & ~below(req_hi);
-  wire [N-1:0] first_all = req & ~below(req);
+  wire [N-1:0] below_hi = below(req_hi);
+  wire [N-1:0] below_all = below(req);
+  wire [N-1:0] first_hi = req_hi & ~below_hi;
+  wire [N-1:0] first_all = req & ~below_all;
+
+  assign any = |req;
   assign onehot = use_hi ? first_hi : first_all;
 
   integer k;
@@ -69,6 +61,16 @@ module aeg_rr_pick #(
           if (adv_q) begin
             mask_q <= below(grant_q);
           end
+        end
+      end
+    end else if (ADVANCE_PREFIX != 0) begin : g_prefix
+      // the bits above the grant are those of the prefix that found it, so the
+      // mask does not wait for the one-hot result
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          mask_q <= {N{1'b0}};
+        end else if (advance && any) begin
+          mask_q <= use_hi ? below_hi : below_all;
         end
       end
     end else begin : g_now

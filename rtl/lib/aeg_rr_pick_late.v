@@ -13,21 +13,9 @@ module aeg_rr_pick_late #(
     output wire [N-1:0] grant
 );
 
-  reg [N-1:0] mask_q;
+  `include "aeg_prefix.vh"
 
-  // or of every lower bit, log depth
-  function [N-1:0] below;
-    input [N-1:0] vec;
-    integer d;
-    reg [N-1:0] acc;
-    begin
-      acc = vec;
-      for (d = 1; d < N; d = d + d) begin
-        acc = acc | (acc << d);
-      end
-      below = acc << 1;
-    end
-  endfunction
+  reg [N-1:0] mask_q;
 
   // lowest request at or above the priority, else the lowest request
   function [N-1:0] first_from;
