@@ -85,6 +85,9 @@ package aeg_ref_pkg;
   int lnk_lat_max = 40;
   int lnk_stall_pct = 3;
   int lnk_stall_max = 12;
+  // per receiving socket, -1 takes the two above
+  int lnk_stall_pct_to[MAX_SOCKS] = '{default: -1};
+  int lnk_stall_max_to[MAX_SOCKS] = '{default: -1};
   longint snoops_to[MAX_SOCKS] = '{default: 0};
 
   // stimulus
@@ -129,6 +132,11 @@ package aeg_ref_pkg;
   bit [3:0] ser_sset[MAX_SOCKS][line_t];
   bit ser_dirty[MAX_SOCKS][line_t];
 
+  // first snoop copy of the latest serialization of a line seen leaving its home on a link, and
+  // the copies seen so far
+  longint copy_first[MAX_SOCKS][line_t];
+  int copy_count[MAX_SOCKS][line_t];
+
   ev_t ev_log[$];
   bit ev_on = 0;
 
@@ -143,6 +151,9 @@ package aeg_ref_pkg;
   longint requests = 0;
   longint reads_issued = 0;
   longint fills_checked = 0;
+  longint snoop_data_checked = 0;
+  // the link models check SnpData only where the llc models report every store
+  bit snoop_data_check = 0;
   int line_fills[MAX_SOCKS][line_t];
   longint ser_checked = 0;
   longint ser_violations_dropped = 0;
@@ -475,6 +486,8 @@ package aeg_ref_pkg;
     if (ser_rec[rsoc].exists(addr) && ser_rec[rsoc][addr].violation) ser_violations_dropped++;
     ser_rec[rsoc][addr] = rec;
     ser_sset[rsoc][addr] = sset;
+    copy_first[home].delete(addr);
+    copy_count[home].delete(addr);
     ser_dirty[rsoc][addr] = 0;
     for (int s = 0; s < num_socks; s++) begin
       if (s != rsoc && state_of(s, addr) == ST_M) ser_dirty[rsoc][addr] = 1;
@@ -538,6 +551,8 @@ package aeg_ref_pkg;
       ser_sset[s].delete();
       ser_dirty[s].delete();
       wb_open[s].delete();
+      copy_first[s].delete();
+      copy_count[s].delete();
       cmd_q[s].delete();
     end
     golden = memory;

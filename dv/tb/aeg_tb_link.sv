@@ -39,10 +39,34 @@ module aeg_tb_link #(
   int held_rd;
   int held_wb;
 
+  // data messages of the current header, in slot order, and the first half of the line
+  logic [3:0] data_opc[$];
+  line_t data_addr[$];
+  logic [255:0] data_low;
+  bit data_half;
+
+  // snoop data leaves before its home can grant the line again, so it must be the last store
+  function automatic void check_data(logic [3:0] opc, line_t addr, data_t data);
+    data_t expect_data;
+    if (opc != 4'd10 || !snoop_data_check) return;
+    snoop_data_checked++;
+    expect_data = gold(addr);
+    if (data !== expect_data)
+      error($sformatf("link %0d->%0d SnpData line=%h data mismatch, got %h.. expected %h..", SRC, DST, addr,
+                      data[127:0], expect_data[127:0]));
+  endfunction
+
   // count snoop messages and check header fields
   function automatic void observe(logic [255:0] flit);
     if (data_flits != 0) begin
       data_flits--;
+      if (!data_half) begin
+        data_low = flit;
+        data_half = 1;
+      end else begin
+        data_half = 0;
+        check_data(data_opc.pop_front(), data_addr.pop_front(), {flit, data_low});
+      end
       return;
     end
     if (flit[1:0] == 2'd2) return;
@@ -59,9 +83,15 @@ module aeg_tb_link #(
           snoop_msgs++;
           snoops_to[DST]++;
         end
-        4'd9, 4'd11: data_flits += 2;
+        4'd9, 4'd11: begin
+          data_flits += 2;
+          data_opc.push_back(slot[4:1]);
+          data_addr.push_back(slot[46:5]);
+        end
         4'd10: begin
           data_flits += 2;
+          data_opc.push_back(slot[4:1]);
+          data_addr.push_back(slot[46:5]);
           log_event(EV_SNP_DATA, SRC, DST, slot[46:5], slot[67:66] == 2'd3, 4'd0);
         end
         4'd0, 4'd1, 4'd2, 4'd5, 4'd6, 4'd7: ;
@@ -94,6 +124,9 @@ module aeg_tb_link #(
       rx_data_left = 0;
       held_rd = 0;
       held_wb = 0;
+      data_opc.delete();
+      data_addr.delete();
+      data_half = 0;
     end else if (active) begin
       if (tx_valid && tx_ready) begin
         entry_t entry;
@@ -145,8 +178,8 @@ module aeg_tb_link #(
       if (stall_left > 0) begin
         stall_left--;
         tx_ready <= 1'b0;
-      end else if (chance(lnk_stall_pct)) begin
-        stall_left = rnd_range(1, lnk_stall_max);
+      end else if (chance((lnk_stall_pct_to[DST] >= 0) ? lnk_stall_pct_to[DST] : lnk_stall_pct)) begin
+        stall_left = rnd_range(1, (lnk_stall_max_to[DST] >= 0) ? lnk_stall_max_to[DST] : lnk_stall_max);
         tx_ready <= 1'b0;
       end else begin
         tx_ready <= 1'b1;

@@ -1462,6 +1462,7 @@ module tb_top;
   `include "tb_tests_learn.svh"
   `include "tb_tests_soak.svh"
   `include "tb_tests_cov.svh"
+  `include "tb_tests_wbpath.svh"
 
   // end of test
   bit finished = 0;
@@ -1472,8 +1473,8 @@ module tb_top;
     finished = 1;
     if (reason != "") error(reason);
     summary = $sformatf(
-        "requests=%0d fills=%0d snoop_sets=%0d replays=%0d dropped=%0d backinv=%0d llc_snoops=%0d snoop_msgs=%0d stores=%0d wb_dirty=%0d evict_clean=%0d inclusion=%0d memory=%0d cycles=%0d",
-        requests, fills_checked, ser_checked, replays, dropped, backinv, snoops_llc, snoop_msgs,
+        "requests=%0d fills=%0d snoop_data=%0d snoop_sets=%0d replays=%0d dropped=%0d backinv=%0d llc_snoops=%0d snoop_msgs=%0d stores=%0d wb_dirty=%0d evict_clean=%0d inclusion=%0d memory=%0d cycles=%0d",
+        requests, fills_checked, snoop_data_checked, ser_checked, replays, dropped, backinv, snoops_llc, snoop_msgs,
         stores, wb_dirty, evict_clean, incl_checked, mem_checked, cycle);
     $display("COVER unsnooped=%0d replays=%0d dropped=%0d violations_dropped=%0d backinv=%0d victims_given=%0d snoop_held_cycles=%0d wb_cancelled=%0d granted_s=%0d granted_e=%0d race_replay=%0d race_ordered=%0d sweep_points=%0d snoop_behind_binv=%0d snoop_after_dirty_binv=%0d given_twice=%0d dirty_replay=%0d binv_dirty_over4=%0d same_set_pair=%0d slot_wake=%0d rsp_reordered=%0d",
              cov_unsnooped, replays, dropped, ser_violations_dropped, backinv, victims_given,
@@ -1521,6 +1522,7 @@ module tb_top;
     void'($value$plusargs("max_cycles=%d", max_cycles));
     seed = seed_value;
     trace = $test$plusargs("trace");
+    snoop_data_check = 1;
     rng_seed(seed_value);
 
     case (test_name)
@@ -1604,6 +1606,10 @@ module tb_top;
       "wait_pins_nothing": test_wait_pins_nothing();
       "link_errors_same_cycle": test_link_errors_same_cycle();
       "link_error_protocol": test_link_error_protocol();
+      "search_refused": test_search_refused();
+      "eviction_refused": test_eviction_refused();
+      "snoop_split_3s": test_snoop_split(3);
+      "snoop_split_4s": test_snoop_split(4);
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
