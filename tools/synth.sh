@@ -33,10 +33,24 @@ export -f run_seed
 export root out platform threads
 printf '%s\n' $seeds | xargs -P "$jobs" -I {} bash -c 'run_seed {}' || exit 1
 
+# the log's own layout estimate of the whole design (FLOW-040) beside the pre-repair figures;
+# a run without that note, or with a note that does not parse, fails like a negative estimate
+estimate_failed=0
 for seed in $seeds; do
   run=$out/seed_$seed
   echo "seed $seed"
   grep -h "^Note: \[FLOW-04[06]\]" "$run/synth.log" || true
+  estimate=$(grep -h "^Note: \[FLOW-040\]" "$run/synth.log" | sed -n -E \
+    -e 's/.* is met with (-?[0-9.]+) ps to spare.*/\1/p' \
+    -e 's/.* (is )?missed by (-?[0-9.]+) ps.*/-\2/p' | head -n 1)
+  if [ -z "$estimate" ]; then
+    echo "layout_estimate_ps missing or unparsed"
+    estimate_failed=1
+  else
+    echo "layout_estimate_ps $estimate"
+    awk -v slack="$estimate" 'BEGIN { exit !(slack + 0 < 0) }' && estimate_failed=1
+  fi
+  echo "$estimate" > "$run/estimate.txt"
   grep -v -e '^aeg_' -e '^unit ' "$run/summary.txt"
   {
     echo "unit worst_slack_ps cells area_um2 depth"
@@ -62,3 +76,10 @@ done | awk '
   }' > "$out/summary.txt"
 echo "seeds $seeds"
 column -t "$out/summary.txt"
+for seed in $seeds; do
+  echo "seed $seed layout_estimate_ps $(cat "$out/seed_$seed/estimate.txt")"
+done
+if [ "$estimate_failed" -ne 0 ]; then
+  echo "synth: the layout estimate of the full design is negative or missing" >&2
+  exit 1
+fi
