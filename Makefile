@@ -119,6 +119,12 @@ xreset:
 
 # one unit of the netlist against its rtl: make equiv UNIT=aeg_cfg
 # STAGES=1 synthesizes the unit alone first, for stages that guide the proof
+# ROUTED=1 takes the unit's routed netlist of make pnr and works in its layout folder
+ifeq ($(ROUTED),1)
+LAYOUT_DIR := $(BUILD)/pnr/$(UNIT)
+equiv: NETLIST := $(LAYOUT_DIR)/results/asap7/$(UNIT)/base/6_final.v
+equiv: export BUILD := $(LAYOUT_DIR)
+endif
 equiv:
 	@[ -n "$(UNIT)" ] || { echo "equiv: give UNIT, such as UNIT=aeg_cfg"; exit 1; }
 ifeq ($(STAGES),1)

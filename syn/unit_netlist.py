@@ -17,7 +17,7 @@ TIE = {"TIEHIx1_ASAP7_75t_R": "1'b1", "TIELOx1_ASAP7_75t_R": "1'b0"}
 
 
 def module_text(text, name):
-    match = re.search(r"^module " + re.escape(name) + r"\(.*?^endmodule\b", text, re.S | re.M)
+    match = re.search(r"^module " + re.escape(name) + r"\s*\(.*?^endmodule\b", text, re.S | re.M)
     if not match:
         sys.exit(f"no module {name}")
     return match.group(0)
@@ -43,7 +43,7 @@ def main():
     path, unit, out = sys.argv[1:4]
     text = open(path).read()
     body = module_text(text, unit)
-    top = module_text(text, "aeg_top") if unit != "aeg_top" and re.search(r"^module aeg_top\(", text, re.M) else ""
+    top = module_text(text, "aeg_top") if unit != "aeg_top" and re.search(r"^module aeg_top\s*\(", text, re.M) else ""
 
     # constants of the top
     constants = {}
