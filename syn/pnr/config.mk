@@ -22,7 +22,7 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # floorplan
-AEG_MACRO_UNITS = aeg_rfa aeg_rqt aeg_hom aeg_snp
+AEG_MACRO_UNITS = aeg_top aeg_rfa aeg_rqt aeg_hom aeg_snp
 export CORE_UTILIZATION = $(if $(filter $(DESIGN_NAME),$(AEG_MACRO_UNITS)),40,50)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
