@@ -985,18 +985,26 @@ applies five mode changes in turn on every bridge at
 once: ``FILTER_EN`` 0, ``FILTER_EN`` 1, ``WAY_MASK`` 0x0F, ``WAY_MASK`` 0xFF
 and a member-mask change. For the last, socket 3 stops its traffic, waits for
 its reads, writes ``LEAVE`` and waits for ``STATUS.DEPARTED``, and then
-sockets 0 to 2 apply ``MEMBERS`` 0x7. A window runs from the APB transfer that
-writes 1 to ``APPLY`` to the cycle in which ``cfg_epoch`` of that bridge
-changes (the epoch that ``aeg_cfg`` gives the units and filter ops sample),
-and the figure is the longest run of cycles in a window with
-``llc_req_valid`` high and ``llc_req_ready`` low, over the bridges that keep
-running. Every APPLY is written as soon as the previous change has flipped on
-every bridge, so a window also holds the drain of the previous epoch. After the
-way-mask reduction and the member-mask change the test waits for
-``STATUS.SWEEP_BUSY`` to clear, so the sweeps fall outside the windows. The
-test fails above 32 cycles. The longest stop outside every window is printed
-as well, with the cycle at which it ended. A stop that spans the edge of a
-window is split there, and each part counts on its own side.
+sockets 0 to 2 apply ``MEMBERS`` 0x7. Every APPLY is written as soon as the
+previous change has flipped ``cfg_epoch`` (the epoch that ``aeg_cfg`` gives the
+units and filter ops sample) on every bridge, and after the way-mask reduction
+and the member-mask change the test also waits for ``STATUS.SWEEP_BUSY`` to
+clear. This order is part of the workload.
+
+A stop that a change causes can come after its epoch flip, for example while
+the reads of the old epoch drain through the homes. The window of a change on
+a bridge therefore runs from the APB transfer that writes 1 to its ``APPLY`` to
+the transfer of the next APPLY on that bridge, and the window of the last
+change on a bridge runs to the end of traffic. The figure of a change is the
+longest run of cycles in its windows with ``llc_req_valid`` high and
+``llc_req_ready`` low, over the bridges that applied it. A stop that spans the
+edge of a window is split there, and each part counts on its own side. Cycles
+in which the bridge's sweep runs (``biv_swp_busy``) belong to no window,
+because the target leaves out background sweeps, and the longest stop among
+them is printed apart, as is the longest stop before the first APPLY. The test
+fails when a change's figure is above 32 cycles. For each change and bridge the
+log gives the APPLY and flip cycles, the longest stop, the cycle in which it
+ended and whether that was before or after the flip.
 
 A monitor bound to ``aeg_top`` sums, over every cycle of a stop, what holds
 ``llc_req_ready`` low, and the log prints the sums of the longest stop in each
@@ -1030,6 +1038,20 @@ the largest whole percentage within the bound (at most 0.96 ops per clock),
 so that the stop that the mode change itself causes is measured apart from
 the saturation. The rate is fixed by this bound and not by the results, and
 neither test replaces the other. ``make mode_stop`` runs both.
+
+In the last ``make mode_stop`` run (seed 1) ``mode_stop`` missed the target
+with a longest stop of 93 cycles, on bridge 1 in the window of the way-mask
+reduction. The filter enable had flipped on that bridge seven cycles before
+the APPLY, and the stop began four cycles before it and ended long before the
+way-mask reduction flipped, while APPLY was pending and the reads of the
+broadcast epoch drained. Over the 97 cycles of the whole stop the read
+trackers held on average 31.9 reads waiting to send their request and 51.9
+waiting for the completion, and the bridge's own home held all 48 read
+trackers, 47.9 of them waiting for snoop responses and 36.0 with snoops not
+yet sent. The other figures were 0 cycles for the filter disable, 22 for the
+filter enable, 0 for the way-mask increase and 0 for the member-mask change,
+and the longest stop while a sweep ran took 18 cycles. ``mode_stop_carried``
+stopped ``llc_req`` in no cycle of any window.
 
 Progress in a pinned set
 ~~~~~~~~~~~~~~~~~~~~~~~~

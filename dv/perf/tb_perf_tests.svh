@@ -245,115 +245,153 @@
                       SNOOP_SHARE_TARGET));
   endtask
 
-  // longest llc_req stop of every bridge from its APPLY write to its epoch flip
-  bit stop_window[SOCKS];
+  // longest llc_req stop of every bridge from each APPLY write to its next one, and from its
+  // last APPLY to the end of traffic
+  localparam int CHANGES = 5;
+  int stop_change[SOCKS];
+  int applies[SOCKS];
+  bit stop_traffic_end;
   int stop_run[SOCKS];
-  int stop_max[SOCKS];
+  int stop_max[SOCKS][CHANGES];
+  longint stop_end_at[SOCKS][CHANGES];
+  int stop_reads[SOCKS][CHANGES];
+  int stop_split_cycles[SOCKS][CHANGES];
+  longint stop_split_sums[SOCKS][CHANGES][STOP_ITEMS];
+  longint apply_at[SOCKS][CHANGES];
+  longint flip_at[SOCKS][CHANGES];
+  int flips[SOCKS];
+  logic stop_epoch[SOCKS];
+  int sweep_run[SOCKS];
+  int sweep_max[SOCKS];
   int outside_run[SOCKS];
   int outside_max[SOCKS];
-  longint outside_at[SOCKS];
-  longint apply_at[SOCKS];
-  int windows_closed[SOCKS];
-  int stop_reads[SOCKS];
-  logic stop_epoch[SOCKS];
-  longint flip_at[SOCKS];
-  int stop_split_cycles[SOCKS];
-  longint stop_split_sums[SOCKS][STOP_ITEMS];
 
   for (genvar s = 0; s < SOCKS; s++) begin : g_stop
     always @(posedge clk) begin
       bit stalled;
+      bit sweeping;
+      int change;
       stalled = g_sock[s].u_sock.llc_req_valid && !g_sock[s].u_sock.llc_req_ready;
+      sweeping = g_sock[s].u_sock.u_bridge.biv_swp_busy;
       if (!rst_n || s >= sock_count) begin
-        stop_window[s] = 0;
-        outside_max[s] = 0;
+        stop_change[s] = -1;
+        applies[s] = 0;
+        stop_run[s] = 0;
+        sweep_run[s] = 0;
+        sweep_max[s] = 0;
         outside_run[s] = 0;
-      end else if (stop_window[s]) begin
-        stop_run[s] = stalled ? stop_run[s] + 1 : 0;
-        if (stop_run[s] > stop_max[s]) begin
-          stop_max[s] = stop_run[s];
-          stop_reads[s] = g_sock[s].u_sock.g_llc.u_llc.reads_outstanding;
-          stop_split_cycles[s] = stop_cycles_run[s];
-          stop_split_sums[s] = stop_sum_run[s];
-        end
-        if (g_sock[s].u_sock.u_bridge.cfg_epoch != stop_epoch[s]) begin
-          stop_window[s] = 0;
-          outside_run[s] = 0;
-          flip_at[s] = cycle;
-          windows_closed[s]++;
-        end
+        outside_max[s] = 0;
+        stop_epoch[s] = g_sock[s].u_sock.u_bridge.cfg_epoch;
       end else begin
-        outside_run[s] = stalled ? outside_run[s] + 1 : 0;
-        if (outside_run[s] > outside_max[s]) begin
-          outside_max[s] = outside_run[s];
-          outside_at[s] = cycle;
+        // window edges
+        if (psel[s] && penable[s] && pwrite[s] && paddr[s] == REG_APPLY && pready[s] && pwdata[s][0] &&
+            applies[s] < CHANGES) begin
+          change = applies[s];
+          applies[s]++;
+          stop_change[s] = change;
+          stop_run[s] = 0;
+          stop_max[s][change] = 0;
+          stop_end_at[s][change] = -1;
+          stop_reads[s][change] = 0;
+          stop_split_cycles[s][change] = 0;
+          apply_at[s][change] = cycle;
+          flip_at[s][change] = -1;
+        end
+        if (stop_traffic_end) stop_change[s] = -1;
+        change = stop_change[s];
+        if (g_sock[s].u_sock.u_bridge.cfg_epoch != stop_epoch[s]) begin
+          flips[s]++;
+          if (change >= 0 && flip_at[s][change] < 0) flip_at[s][change] = cycle;
         end
         stop_epoch[s] = g_sock[s].u_sock.u_bridge.cfg_epoch;
-        if (psel[s] && penable[s] && pwrite[s] && paddr[s] == REG_APPLY && pready[s] && pwdata[s][0]) begin
-          stop_window[s] = 1;
-          stop_run[s] = stalled ? 1 : 0;
-          stop_max[s] = stop_run[s];
-          stop_reads[s] = g_sock[s].u_sock.g_llc.u_llc.reads_outstanding;
-          stop_split_cycles[s] = stop_cycles_run[s];
-          stop_split_sums[s] = stop_sum_run[s];
-          flip_at[s] = -1;
-          apply_at[s] = cycle;
+
+        // stops while a sweep runs are counted apart, and split the runs around them
+        if (sweeping) begin
+          sweep_run[s] = stalled ? sweep_run[s] + 1 : 0;
+          if (sweep_run[s] > sweep_max[s]) sweep_max[s] = sweep_run[s];
+          stop_run[s] = 0;
+        end else if (change >= 0) begin
+          sweep_run[s] = 0;
+          stop_run[s] = stalled ? stop_run[s] + 1 : 0;
+          if (stop_run[s] > stop_max[s][change]) begin
+            stop_max[s][change] = stop_run[s];
+            stop_end_at[s][change] = cycle;
+            stop_reads[s][change] = g_sock[s].u_sock.g_llc.u_llc.reads_outstanding;
+            stop_split_cycles[s][change] = stop_cycles_run[s];
+            stop_split_sums[s][change] = stop_sum_run[s];
+          end
+        end else if (!stop_traffic_end) begin
+          sweep_run[s] = 0;
+          outside_run[s] = stalled ? outside_run[s] + 1 : 0;
+          if (outside_run[s] > outside_max[s]) outside_max[s] = outside_run[s];
         end
       end
     end
   end
 
-  task automatic apply_measured(int s, logic [31:0] shadow, output int stop);
+  // APPLY of one bridge, returning at its epoch flip
+  task automatic apply_flip(int s, logic [31:0] shadow);
     logic [31:0] active;
     longint start;
-    int closed;
+    int flipped;
     apb_write(s, REG_MODE_SHADOW, shadow);
-    closed = windows_closed[s];
+    flipped = flips[s];
     apb_write(s, REG_APPLY, 32'd1);
     start = cycle;
-    while (windows_closed[s] == closed && cycle - start < 200_000) @(posedge clk);
-    if (windows_closed[s] == closed) begin
+    while (flips[s] == flipped && cycle - start < 200_000) @(posedge clk);
+    if (flips[s] == flipped) begin
       error($sformatf("s%0d epoch never flipped after APPLY of %h", s, shadow));
-      stop = -1;
       return;
     end
-    stop = stop_max[s];
-    $display("s%0d APPLY of %h at cycle %0d, epoch flip at %0d, longest stop %0d with %0d reads outstanding at the llc",
-             s, shadow, apply_at[s], flip_at[s], stop, stop_reads[s]);
-    if (stop > 0)
-      $display("s%0d longest stop of %0d cycles: %s", s, stop_split_cycles[s],
-               stop_split(stop_split_cycles[s], stop_split_sums[s]));
     apb_read(s, REG_MODE_ACTIVE, active);
     if (active[19:0] != shadow[19:0]) error($sformatf("s%0d MODE_ACTIVE %h after APPLY of %h", s, active, shadow));
   endtask
 
-  // one mode change on a group of bridges at once, and the longest stop among them
-  task automatic change_all(logic [3:0] group, logic [31:0] shadow, bit wait_sweep, output int worst);
-    int stop[SOCKS];
-    for (int s = 0; s < SOCKS; s++) stop[s] = 0;
+  // one mode change on a group of bridges at once
+  task automatic change_all(logic [3:0] group, logic [31:0] shadow, bit wait_sweep);
     fork
-      if (group[0]) apply_measured(0, shadow, stop[0]);
-      if (group[1]) apply_measured(1, shadow, stop[1]);
-      if (group[2]) apply_measured(2, shadow, stop[2]);
-      if (group[3]) apply_measured(3, shadow, stop[3]);
+      if (group[0]) apply_flip(0, shadow);
+      if (group[1]) apply_flip(1, shadow);
+      if (group[2]) apply_flip(2, shadow);
+      if (group[3]) apply_flip(3, shadow);
     join
-    worst = 0;
-    for (int s = 0; s < SOCKS; s++) if (group[s] && stop[s] > worst) worst = stop[s];
-    for (int s = 0; s < SOCKS; s++) if (group[s] && stop[s] < 0) worst = -1;
-    // a sweep runs in the background and ends before the next change, so no window holds it
     if (wait_sweep)
       for (int s = 0; s < SOCKS; s++) if (group[s]) poll(s, REG_STATUS, 32'h8, 32'h0, 400_000, "sweep");
   endtask
+
+  // longest stop of one change among the bridges that applied it
+  function automatic int change_worst(int change, logic [3:0] group, string name);
+    int worst;
+    worst = 0;
+    for (int s = 0; s < sock_count; s++) begin
+      if (!group[s]) continue;
+      if (applies[s] <= change || flip_at[s][change] < 0) begin
+        error($sformatf("s%0d has no window for %s", s, name));
+        return -1;
+      end
+      $display("s%0d %s: APPLY at cycle %0d, epoch flip at %0d, longest stop %0d ending at %0d (%s the flip) with %0d reads outstanding at the llc",
+               s, name, apply_at[s][change], flip_at[s][change], stop_max[s][change], stop_end_at[s][change],
+               (stop_end_at[s][change] > flip_at[s][change]) ? "after" : "before", stop_reads[s][change]);
+      if (stop_max[s][change] > 0)
+        $display("s%0d %s longest stop of %0d cycles: %s", s, name, stop_split_cycles[s][change],
+                 stop_split(stop_split_cycles[s][change], stop_split_sums[s][change]));
+      if (stop_max[s][change] > worst) worst = stop_max[s][change];
+    end
+    return worst;
+  endfunction
 
   // in the broadcast epoch each bridge gets up to six filter ops per read of one llc, so 1/6 fits one op per clock
   localparam int CARRIED_OFFER_PCT = 16;
 
   task automatic test_mode_stop(bit carried);
-    string names[5] = '{"filter_off", "filter_on", "ways_down", "ways_up", "members"};
-    int worst[5];
-    int outside;
+    string names[CHANGES] = '{"filter_off", "filter_on", "ways_down", "ways_up", "members"};
+    logic [3:0] groups[CHANGES] = '{4'hf, 4'hf, 4'hf, 4'hf, 4'h7};
+    int worst[CHANGES];
+    int warmup_stop;
+    int sweeps;
     if (carried) packet_offer_pct = CARRIED_OFFER_PCT;
     read_settings();
+    stop_traffic_end = 0;
     setup(0);
     ops_clear();
     stall_clear();
@@ -362,42 +400,49 @@
     packet_traffic(1);
     wait_requests(stop_warmup_reqs, "warmup");
 
-    // each APPLY follows the previous flip at once, so its window holds the drain of an epoch
-    change_all(4'hf, mode_value(0, 8'hff, 4'hf), 0, worst[0]);
-    change_all(4'hf, mode_value(1, 8'hff, 4'hf), 0, worst[1]);
-    change_all(4'hf, mode_value(1, 8'h0f, 4'hf), 1, worst[2]);
-    change_all(4'hf, mode_value(1, 8'hff, 4'hf), 0, worst[3]);
+    // each APPLY follows the previous flip at once, so a window also holds the drain of the next epoch
+    change_all(4'hf, mode_value(0, 8'hff, 4'hf), 0);
+    change_all(4'hf, mode_value(1, 8'hff, 4'hf), 0);
+    change_all(4'hf, mode_value(1, 8'h0f, 4'hf), 1);
+    change_all(4'hf, mode_value(1, 8'hff, 4'hf), 0);
 
     // socket 3 stops its cores and leaves, then the others drop it from their members
     traffic_on[3] = 0;
     while (g_sock[3].u_sock.g_llc.u_llc.reads_outstanding != 0 || g_sock[3].u_sock.llc_req_valid) @(posedge clk);
     apb_write(3, REG_LEAVE, 32'd1);
     poll(3, REG_STATUS, 32'h10, 32'h10, 400_000, "departed");
-    change_all(4'h7, mode_value(1, 8'hff, 4'h7), 1, worst[4]);
+    change_all(4'h7, mode_value(1, 8'hff, 4'h7), 1);
 
-    outside = 0;
-    for (int s = 0; s < 3; s++) begin
-      $display("s%0d longest stop outside the APPLY windows %0d cycles, ending at cycle %0d", s, outside_max[s], outside_at[s]);
-      if (outside_max[s] > outside) outside = outside_max[s];
-    end
+    stop_traffic_end = 1;
     ops_on = 0;
     stall_on = 0;
     packet_traffic(0);
     drain("mode changes");
     check_errors();
 
+    for (int i = 0; i < CHANGES; i++) worst[i] = change_worst(i, groups[i], names[i]);
+    warmup_stop = 0;
+    sweeps = 0;
+    for (int s = 0; s < sock_count; s++) begin
+      $display("s%0d longest stop before the first APPLY %0d cycles, while a sweep ran %0d cycles", s,
+               outside_max[s], sweep_max[s]);
+      if (outside_max[s] > warmup_stop) warmup_stop = outside_max[s];
+      if (sweep_max[s] > sweeps) sweeps = sweep_max[s];
+    end
+
     // segment 0 is the warmup, segment i the epoch that change i-1 started
     ops_report(0, "warmup");
-    for (int i = 0; i < 5; i++) ops_report(i + 1, $sformatf("after %s", names[i]));
+    for (int i = 0; i < CHANGES; i++) ops_report(i + 1, $sformatf("after %s", names[i]));
 
     figures = $sformatf("offer_pct=%0d ", packet_offer_pct);
-    for (int i = 0; i < 5; i++) figures = {figures, $sformatf("stop_%s=%0d ", names[i], worst[i])};
-    figures = {figures, $sformatf("stop_outside_applies=%0d ops_warmup=%s ", outside, ops_figure(0))};
-    for (int i = 0; i < 5; i++) figures = {figures, $sformatf("ops_%s=%s ", names[i], ops_figure(i + 1))};
+    for (int i = 0; i < CHANGES; i++) figures = {figures, $sformatf("stop_%s=%0d ", names[i], worst[i])};
+    figures = {figures, $sformatf("stop_before_applies=%0d stop_during_sweeps=%0d ops_warmup=%s ", warmup_stop, sweeps,
+                                  ops_figure(0))};
+    for (int i = 0; i < CHANGES; i++) figures = {figures, $sformatf("ops_%s=%s ", names[i], ops_figure(i + 1))};
     figures = {figures, $sformatf("stalls_warmup=%s ", stall_figure(sock_count, 0))};
-    for (int i = 0; i < 5; i++)
+    for (int i = 0; i < CHANGES; i++)
       figures = {figures, $sformatf("stalls_%s=%s ", names[i], stall_figure(sock_count, i + 1))};
-    for (int i = 0; i < 5; i++)
+    for (int i = 0; i < CHANGES; i++)
       if (worst[i] > STOP_TARGET)
         error($sformatf("%s stopped llc_req for %0d cycles, target at most %0d", names[i], worst[i], STOP_TARGET));
   endtask
