@@ -10,9 +10,10 @@ const
   TOGGLER: 1;
 
   -- configuration, set per run by run.sh: 1 one read, 2 racing reads,
-  -- 3 back-invalidation, 4 leave and join, 5 epoch switch
+  -- 3 back-invalidation, 4 leave and join, 5 epoch switch, 6 memory port
   CONFIG: 1;
   PROGRESS: true;
+  MEMORY_PORT: false;
 
   -- counterexample switches, every one true for the checked protocol
   LLC_LINE_ORDER: true;
@@ -21,6 +22,9 @@ const
   FLUSH_AFTER_READS: true;
   PEER_ANSWERS_INIT: true;
   WB_REGION_PRESENT: true;
+  DISCARD_EARLY_READ: true;
+  REREAD_AFTER_ANSWER: true;
+  RELEASE_AFTER_WRITE_ACK: true;
 
 type
   socket: 0..SOCKETS-1;
@@ -139,6 +143,7 @@ type
   end;
 
   hl_state: enum {HFree, HSnoop, HAck, HWb};
+  mw_state: enum {MwNone, MwDue, MwSent};
   home_line: record
     st: hl_state;
     requester: socket;
@@ -149,6 +154,21 @@ type
     dirty: boolean;
     data: value;
     acked: boolean;
+    have: boolean;
+    need_read: boolean;
+    mw: mw_state;
+    wdata: value;
+  end;
+
+  -- TEarly and TDone only with DISCARD_EARLY_READ false
+  tag_state: enum {TFree, TRead, TDiscard, TWrite, TEarly, TDone};
+  mem_tag: record
+    st: tag_state;
+    l: line;
+    data: value;
+    old: value;
+    second: boolean;
+    old2: value;
   end;
 
   home_read: record
@@ -164,6 +184,8 @@ type
     wbs: array[socket] of boolean;
     wb_line: array[socket] of line;
     mem: array[line] of value;
+    rtag: array[socket] of mem_tag;
+    wtag: array[socket] of mem_tag;
   end;
 
 var
@@ -609,6 +631,10 @@ begin
       homes[r].reads[x].valid := false;
       homes[r].wbs[x] := false;
       undefine homes[r].wb_line[x];
+      undefine homes[r].rtag[x];
+      homes[r].rtag[x].st := TFree;
+      undefine homes[r].wtag[x];
+      homes[r].wtag[x].st := TFree;
     end;
   end;
 end;
@@ -851,10 +877,12 @@ begin
   end;
 end;
 
--- the line frees at CompAck, memory writes complete at once
+-- the line frees at CompAck and, with the memory port, at the acknowledge of its write
 procedure line_free(r: region; l: line);
 begin
-  if homes[r].lines[l].st = HAck & homes[r].lines[l].acked then
+  if homes[r].lines[l].st = HAck & homes[r].lines[l].acked
+     & (!MEMORY_PORT | homes[r].lines[l].mw = MwNone
+        | (!RELEASE_AFTER_WRITE_ACK & homes[r].lines[l].mw = MwSent)) then
     undefine homes[r].lines[l];
     homes[r].lines[l].st := HFree;
   end;
@@ -875,6 +903,13 @@ begin
   end;
   m.presence := homes[h].lines[l].presence;
   send(home_of(h), homes[h].lines[l].requester, m);
+
+  -- dirty data won, so a read still on the port is dropped at its answer
+  if MEMORY_PORT & homes[h].rtag[homes[h].lines[l].requester].st = TRead then
+    homes[h].rtag[homes[h].lines[l].requester].st := TDiscard;
+  end;
+  homes[h].lines[l].need_read := false;
+  undefine homes[h].lines[l].have;
   homes[h].lines[l].st := HAck;
   undefine homes[h].lines[l].pending;
   undefine homes[h].lines[l].presence;
@@ -884,13 +919,116 @@ begin
   undefine homes[h].lines[l].op;
 end;
 
+procedure try_complete(h: region; l: line);
+begin
+  if homes[h].lines[l].st = HSnoop & !any_of(homes[h].lines[l].pending)
+     & (homes[h].lines[l].have | homes[h].lines[l].dirty) then
+    home_complete(h, l);
+  end;
+end;
+
+procedure mem_read(h: region; x: socket; l: line; st: tag_state);
+begin
+  homes[h].rtag[x].st := st;
+  homes[h].rtag[x].l := l;
+  homes[h].rtag[x].old := homes[h].mem[l];
+  homes[h].rtag[x].second := false;
+end;
+
+-- a line is held from the arrival of a request for it, as in the blocked-line table
+function line_held(h: region; l: line): boolean;
+begin
+  if homes[h].lines[l].st != HFree then
+    return true;
+  end;
+  for y: socket do
+    if homes[h].reads[y].valid & homes[h].reads[y].l = l then
+      return true;
+    end;
+    if homes[h].wbs[y] & homes[h].wb_line[y] = l then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
+procedure serialize(h: region; x: socket);
+var l: line; m: message;
+begin
+  l := homes[h].reads[x].l;
+
+  -- serialization point
+  for y: socket do
+    if y != x & holds_region(y, h) & !homes[h].reads[x].snoops[y] & !sock[x].rd.marked then
+      error "snoop set misses a holder of the region";
+    end;
+  end;
+
+  homes[h].lines[l].st := HSnoop;
+  homes[h].lines[l].requester := x;
+  homes[h].lines[l].op := homes[h].reads[x].op;
+  homes[h].lines[l].holder := false;
+  homes[h].lines[l].dirty := false;
+  homes[h].lines[l].acked := false;
+  homes[h].lines[l].mw := MwNone;
+  homes[h].lines[l].need_read := false;
+  if !MEMORY_PORT then
+    homes[h].lines[l].have := true;
+    homes[h].lines[l].data := homes[h].mem[l];
+  else
+    homes[h].lines[l].have := false;
+
+    -- the memory read: kept from arrival, sent now, or sent once the tag frees
+    switch homes[h].rtag[x].st
+    case TFree:
+      mem_read(h, x, l, TRead);
+    case TEarly:
+      homes[h].rtag[x].st := TRead;
+    case TDone:
+      homes[h].lines[l].have := true;
+      homes[h].lines[l].data := homes[h].rtag[x].data;
+      undefine homes[h].rtag[x];
+      homes[h].rtag[x].st := TFree;
+    case TDiscard:
+      if REREAD_AFTER_ANSWER then
+        homes[h].lines[l].need_read := true;
+      else
+        homes[h].rtag[x].second := true;
+        homes[h].rtag[x].old2 := homes[h].mem[l];
+      end;
+    else
+      homes[h].lines[l].need_read := true;
+    end;
+  end;
+  for y: socket do
+    homes[h].lines[l].pending[y] := homes[h].reads[x].snoops[y] & y != x;
+    homes[h].lines[l].presence[y] := false;
+    if homes[h].lines[l].pending[y] then
+      undefine m;
+      m.op := (homes[h].reads[x].op = RdOwn) ? SnpInv : SnpShared;
+      m.r := h;
+      m.l := l;
+      m.requester := x;
+      send(home_of(h), y, m);
+    end;
+  end;
+  undefine homes[h].reads[x];
+  homes[h].reads[x].valid := false;
+  try_complete(h, l);
+end;
+
 -- link receive
 
-ruleset src: socket; dst: socket; c: class do
+-- early: a read that finds the memory port idle and its tag free is sent to memory at arrival
+ruleset src: socket; dst: socket; c: class; early: boolean do
   rule "receive"
     chan[link(src, dst, c)].count > 0
+    & (!early
+       | (MEMORY_PORT & c = REQ
+          & (chan[link(src, dst, c)].slots[0].op = RdShared | chan[link(src, dst, c)].slots[0].op = RdOwn)
+          & homes[chan[link(src, dst, c)].slots[0].r].rtag[src].st = TFree))
   ==>
-  var m: message; r: region; l: line; hl: home_line;
+  var m: message; r: region; l: line; hl: home_line; held: boolean;
   begin
     m := chan[link(src, dst, c)].slots[0];
     r := m.r;
@@ -902,10 +1040,20 @@ ruleset src: socket; dst: socket; c: class do
       if home_of(r) != dst | homes[r].reads[src].valid then
         error "unexpected read request";
       end;
+      held := line_held(r, l);
       homes[r].reads[src].valid := true;
       homes[r].reads[src].op := m.op;
       homes[r].reads[src].l := l;
       homes[r].reads[src].snoops := m.snoops;
+      if early then
+        if !held then
+          serialize(r, src);
+        elsif DISCARD_EARLY_READ then
+          mem_read(r, src, l, TDiscard);
+        else
+          mem_read(r, src, l, TEarly);
+        end;
+      end;
 
     case WbReq:
       if home_of(r) != dst | homes[r].wbs[src] then
@@ -933,12 +1081,15 @@ ruleset src: socket; dst: socket; c: class do
         homes[r].lines[l].dirty := true;
         homes[r].lines[l].data := m.data;
         if HOME_WRITES_DIRTY | homes[r].lines[l].op = RdShared then
-          homes[r].mem[l] := m.data;
+          if MEMORY_PORT then
+            homes[r].lines[l].mw := MwDue;
+            homes[r].lines[l].wdata := m.data;
+          else
+            homes[r].mem[l] := m.data;
+          end;
         end;
       end;
-      if !any_of(homes[r].lines[l].pending) then
-        home_complete(r, l);
-      end;
+      try_complete(r, l);
 
     case Comp:
       if sock[dst].rd.st != RWait | sock[dst].rd.r != r | sock[dst].rd.l != l then
@@ -972,12 +1123,23 @@ ruleset src: socket; dst: socket; c: class do
       if homes[r].lines[l].st != HWb | homes[r].lines[l].requester != src then
         error "unexpected WbData";
       end;
-      if !m.cancelled then
-        homes[r].mem[l] := m.data;
+      if MEMORY_PORT & !m.cancelled then
+        homes[r].wtag[src].st := TWrite;
+        homes[r].wtag[src].l := l;
+        homes[r].wtag[src].data := m.data;
+        if !RELEASE_AFTER_WRITE_ACK then
+          undefine homes[r].lines[l];
+          homes[r].lines[l].st := HFree;
+        end;
+      else
+        if !m.cancelled then
+          homes[r].mem[l] := m.data;
+        end;
+        homes[r].lines[l].st := HAck;
+        homes[r].lines[l].acked := true;
+        homes[r].lines[l].mw := MwNone;
+        line_free(r, l);
       end;
-      homes[r].lines[l].st := HAck;
-      homes[r].lines[l].acked := true;
-      line_free(r, l);
 
     else
       error "unknown message";
@@ -992,46 +1154,15 @@ ruleset h: region; x: socket do
     homes[h].reads[x].valid
     & homes[h].lines[homes[h].reads[x].l].st = HFree
   ==>
-  var l: line; m: message;
   begin
-    l := homes[h].reads[x].l;
-
-    -- serialization point
-    for y: socket do
-      if y != x & holds_region(y, h) & !homes[h].reads[x].snoops[y] & !sock[x].rd.marked then
-        error "snoop set misses a holder of the region";
-      end;
-    end;
-
-    homes[h].lines[l].st := HSnoop;
-    homes[h].lines[l].requester := x;
-    homes[h].lines[l].op := homes[h].reads[x].op;
-    homes[h].lines[l].holder := false;
-    homes[h].lines[l].dirty := false;
-    homes[h].lines[l].data := homes[h].mem[l];
-    homes[h].lines[l].acked := false;
-    for y: socket do
-      homes[h].lines[l].pending[y] := homes[h].reads[x].snoops[y] & y != x;
-      homes[h].lines[l].presence[y] := false;
-      if homes[h].lines[l].pending[y] then
-        undefine m;
-        m.op := (homes[h].reads[x].op = RdOwn) ? SnpInv : SnpShared;
-        m.r := h;
-        m.l := l;
-        m.requester := x;
-        send(home_of(h), y, m);
-      end;
-    end;
-    undefine homes[h].reads[x];
-    homes[h].reads[x].valid := false;
-    if !any_of(homes[h].lines[l].pending) then
-      home_complete(h, l);
-    end;
+    serialize(h, x);
   end;
 
+  -- one home writeback tracker per source, held until its memory write is acknowledged
   rule "home writeback"
     homes[h].wbs[x]
     & homes[h].lines[homes[h].wb_line[x]].st = HFree
+    & homes[h].wtag[x].st = TFree
   ==>
   var l: line; m: message;
   begin
@@ -1045,6 +1176,128 @@ ruleset h: region; x: socket do
     send(home_of(h), x, m);
     homes[h].wbs[x] := false;
     undefine homes[h].wb_line[x];
+  end;
+end;
+
+-- memory port: requests are answered in any order, and a read returns a value that its
+-- line had between the request and the answer (old at the request, or the current one)
+
+ruleset h: region; x: socket do
+  rule "home memory read"
+    MEMORY_PORT
+    & exists l: line do
+        homes[h].lines[l].st = HSnoop & homes[h].lines[l].requester = x & homes[h].lines[l].need_read
+      end
+    & homes[h].rtag[x].st = TFree
+  ==>
+  begin
+    for l: line do
+      if homes[h].lines[l].st = HSnoop & homes[h].lines[l].requester = x & homes[h].lines[l].need_read then
+        homes[h].lines[l].need_read := false;
+        mem_read(h, x, l, TRead);
+      end;
+    end;
+  end;
+
+  rule "home memory write"
+    MEMORY_PORT
+    & exists l: line do
+        (homes[h].lines[l].st = HSnoop | homes[h].lines[l].st = HAck)
+        & homes[h].lines[l].requester = x & homes[h].lines[l].mw = MwDue
+      end
+    & homes[h].rtag[x].st = TFree
+  ==>
+  begin
+    for l: line do
+      if (homes[h].lines[l].st = HSnoop | homes[h].lines[l].st = HAck)
+         & homes[h].lines[l].requester = x & homes[h].lines[l].mw = MwDue then
+        homes[h].lines[l].mw := MwSent;
+        homes[h].rtag[x].st := TWrite;
+        homes[h].rtag[x].l := l;
+        homes[h].rtag[x].data := homes[h].lines[l].wdata;
+        undefine homes[h].lines[l].wdata;
+      end;
+    end;
+  end;
+
+  rule "memory write of a read tracker"
+    homes[h].rtag[x].st = TWrite
+  ==>
+  var l: line;
+  begin
+    l := homes[h].rtag[x].l;
+    homes[h].mem[l] := homes[h].rtag[x].data;
+    undefine homes[h].rtag[x];
+    homes[h].rtag[x].st := TFree;
+    if (homes[h].lines[l].st = HSnoop | homes[h].lines[l].st = HAck)
+       & homes[h].lines[l].requester = x & homes[h].lines[l].mw = MwSent then
+      homes[h].lines[l].mw := MwNone;
+      line_free(h, l);
+    elsif RELEASE_AFTER_WRITE_ACK then
+      error "unexpected write acknowledge";
+    end;
+  end;
+
+  rule "memory write of a writeback tracker"
+    homes[h].wtag[x].st = TWrite
+  ==>
+  var l: line;
+  begin
+    l := homes[h].wtag[x].l;
+    homes[h].mem[l] := homes[h].wtag[x].data;
+    undefine homes[h].wtag[x];
+    homes[h].wtag[x].st := TFree;
+    if RELEASE_AFTER_WRITE_ACK then
+      if homes[h].lines[l].st != HWb | homes[h].lines[l].requester != x then
+        error "unexpected write acknowledge";
+      end;
+      undefine homes[h].lines[l];
+      homes[h].lines[l].st := HFree;
+    end;
+  end;
+end;
+
+ruleset h: region; x: socket; old: boolean do
+  rule "memory read answer"
+    homes[h].rtag[x].st = TRead | homes[h].rtag[x].st = TDiscard | homes[h].rtag[x].st = TEarly
+  ==>
+  var l: line; v: value;
+  begin
+    l := homes[h].rtag[x].l;
+    v := old ? homes[h].rtag[x].old : homes[h].mem[l];
+    switch homes[h].rtag[x].st
+    case TEarly:
+      homes[h].rtag[x].st := TDone;
+      homes[h].rtag[x].data := v;
+      undefine homes[h].rtag[x].old;
+    case TDiscard:
+      if homes[h].rtag[x].second then
+        -- two reads on one tag: the first answer is taken for the kept read
+        homes[h].rtag[x].second := false;
+        homes[h].rtag[x].old := homes[h].rtag[x].old2;
+        undefine homes[h].rtag[x].old2;
+        if homes[h].lines[l].st = HSnoop & homes[h].lines[l].requester = x
+           & !homes[h].lines[l].have & !homes[h].lines[l].dirty then
+          homes[h].lines[l].have := true;
+          homes[h].lines[l].data := v;
+          try_complete(h, l);
+        end;
+      else
+        undefine homes[h].rtag[x];
+        homes[h].rtag[x].st := TFree;
+      end;
+    else
+      undefine homes[h].rtag[x];
+      homes[h].rtag[x].st := TFree;
+      if homes[h].lines[l].st != HSnoop | homes[h].lines[l].requester != x | homes[h].lines[l].have then
+        error "unexpected memory read answer";
+      end;
+      if !homes[h].lines[l].dirty then
+        homes[h].lines[l].have := true;
+        homes[h].lines[l].data := v;
+        try_complete(h, l);
+      end;
+    end;
   end;
 end;
 

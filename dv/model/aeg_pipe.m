@@ -10,6 +10,8 @@ const
   -- configuration, set per run by run.sh
   SNOOPING: true;
   PROGRESS: false;
+  RESERVING: false;
+  EVICTING: true;
 
   -- counterexample switches, every one false for the checked pipeline
   SEARCH_IN_P1: false;
@@ -17,6 +19,8 @@ const
   NO_WAKE_IN_FLIGHT: false;
   LEARN_PARKS_ON_SLOT: false;
   ONE_MERGE: false;
+  RSV_CHECK_IN_P1: false;
+  NO_RSV_WAKE: false;
 
   -- the 256-cycle re-entry is left out so that a lost wake-up shows
   TIMEOUT_REENTRY: false;
@@ -28,6 +32,8 @@ type
   line: 0..LINES-1;
   remote: 1..REMOTES;
   tracker: 0..TRACKERS-1;
+  tracker_or_none: 0..TRACKERS;
+  rsv_state: enum {VFree, VHeld, VPending};
   rstate: enum {RInv, RUnk, RShr, RPrv};
   kind: enum {ORead, OEvict, OSnoop, OMerge};
   tstate: enum {TFree, TReady, TPipe, TParked, TSlotParked, TWait,
@@ -58,6 +64,7 @@ type
     learning: mask;
     in_slot: boolean;
     woken: boolean;
+    refused: boolean;
   end;
 
   tracker_rec: record
@@ -101,6 +108,17 @@ var
   result_r: region;
   result_c: remote;
   stopped: boolean;
+
+  -- set reservation of the one set, its waiter records in arrival order, and the pass history
+  rsv: rsv_state;
+  holder: tracker_or_none;
+  records: array[0..TRACKERS-1] of tracker_or_none;
+  oldest_d1: tracker_or_none;
+  oldest_d2: tracker_or_none;
+  changed: boolean;
+  changed_d1: boolean;
+  rsv_wake: tracker_or_none;
+  pinned_before: array[tracker] of boolean;
 
 function set_of(r: region): set_t;
 begin
@@ -165,6 +183,76 @@ begin
   return slot.busy & slot.tag = r;
 end;
 
+function has_record(t: tracker): boolean;
+begin
+  return exists i: 0..TRACKERS-1 do records[i] = t end;
+end;
+
+procedure add_record(t: tracker);
+var done: boolean;
+begin
+  if !has_record(t) then
+    done := false;
+    for i: 0..TRACKERS-1 do
+      if !done & records[i] = TRACKERS then
+        records[i] := t;
+        done := true;
+      end;
+    end;
+    changed := true;
+  end;
+end;
+
+procedure remove_record(t: tracker);
+begin
+  if has_record(t) then
+    for i: 0..TRACKERS-1 do
+      if records[i] = t then
+        for j: 0..TRACKERS-2 do
+          if j >= i then
+            records[j] := records[j + 1];
+          end;
+        end;
+        records[TRACKERS - 1] := TRACKERS;
+      end;
+    end;
+    changed := true;
+  end;
+end;
+
+-- a read that hits or allocates is no longer a waiter, and the holder's releases the reservation
+procedure give(t: tracker);
+begin
+  holder := t;
+  rsv := VHeld;
+  remove_record(t);
+  for u: tracker do
+    pinned_before[u] := looked_up(u) & u != t;
+  end;
+  if !NO_RSV_WAKE then
+    rsv_wake := t;
+  end;
+  changed := true;
+end;
+
+procedure served(t: tracker);
+begin
+  remove_record(t);
+  if rsv = VHeld & holder = t then
+    -- the pass sees the records as they stood two cycles before
+    if oldest_d2 != TRACKERS & has_record(oldest_d2) then
+      give(oldest_d2);
+    else
+      rsv := VPending;
+      holder := TRACKERS;
+      for u: tracker do
+        pinned_before[u] := false;
+      end;
+      changed := true;
+    end;
+  end;
+end;
+
 procedure clear_op(var o: op);
 begin
   undefine o;
@@ -205,11 +293,19 @@ begin
   end;
 end;
 
+function refused(o: op): boolean;
+begin
+  return RESERVING & o.k = ORead & ((rsv = VHeld & holder != o.t) | rsv = VPending);
+end;
+
 procedure stage1(var o: op);
 begin
   if o.valid then
     if SEARCH_IN_P1 then
       search(o);
+    end;
+    if RSV_CHECK_IN_P1 then
+      o.refused := refused(o);
     end;
     if MARK_IN_P1 & o.k = OSnoop then
       mark(o.r, o.c);
@@ -223,6 +319,9 @@ begin
     o.data := newest(set_of(o.r));
     if !SEARCH_IN_P1 then
       search(o);
+    end;
+    if !RSV_CHECK_IN_P1 then
+      o.refused := refused(o);
     end;
   end;
 end;
@@ -307,6 +406,13 @@ begin
     end;
 
   case ORead:
+    -- refused by the reservation ahead of every other check
+    if o.refused then
+      add_record(o.t);
+      retry(o);
+      return;
+    end;
+
     if o.in_slot then
       retry(o);
       return;
@@ -345,6 +451,14 @@ begin
         end;
       end;
       if !found then
+        if RESERVING & !(rsv = VHeld & holder = o.t) then
+          if rsv = VFree & forall i: 0..TRACKERS-1 do records[i] = TRACKERS end then
+            give(o.t);
+            rsv_wake := TRACKERS;
+          else
+            add_record(o.t);
+          end;
+        end;
         retry(o);
         return;
       end;
@@ -366,6 +480,9 @@ begin
     x[hw].presence[o.l] := true;
 
     trk[o.t].st := TWait;
+    if RESERVING then
+      served(o.t);
+    end;
     trk[o.t].w := hw;
     trk[o.t].learn := x[hw].st = RUnk;
     trk[o.t].marked := false;
@@ -473,6 +590,19 @@ begin
   undefine result_r;
   undefine result_c;
   stopped := false;
+  rsv := VFree;
+  holder := TRACKERS;
+  for i: 0..TRACKERS-1 do
+    records[i] := TRACKERS;
+  end;
+  oldest_d1 := TRACKERS;
+  oldest_d2 := TRACKERS;
+  changed := false;
+  changed_d1 := false;
+  rsv_wake := TRACKERS;
+  for t: tracker do
+    pinned_before[t] := false;
+  end;
   clear_op(p0);
   clear_op(p1);
   clear_op(p2);
@@ -566,6 +696,7 @@ ruleset t: tracker do
     wake_in_flight(s, false);
     undefine trk[t];
     trk[t].st := TFree;
+    pinned_before[t] := false;
     wake_parked(s, false);
   end;
 end;
@@ -611,7 +742,7 @@ begin
   elsif src < TRACKERS + REGIONS * LINES then
     r := (src - TRACKERS) / LINES;
     l := (src - TRACKERS) % LINES;
-    return llc[r][l] & !kind_in_flight(OEvict) & !line_busy(r, l);
+    return EVICTING & llc[r][l] & !kind_in_flight(OEvict) & !line_busy(r, l);
   end;
   return SNOOPING & !kind_in_flight(OSnoop);
 end;
@@ -671,11 +802,36 @@ ruleset src: 0..TRACKERS+REGIONS*LINES+REGIONS*REMOTES do
     -- a merge accepted now was built without the snoop on the result bus
     observe();
 
+    -- reservation wake from the cycle before, and the record history for the pass
+    if RESERVING then
+      if rsv_wake != TRACKERS then
+        if trk[rsv_wake].st = TParked | trk[rsv_wake].st = TSlotParked then
+          trk[rsv_wake].st := TReady;
+        end;
+        rsv_wake := TRACKERS;
+      end;
+      oldest_d2 := oldest_d1;
+      oldest_d1 := records[0];
+      changed_d1 := changed;
+      changed := false;
+    end;
+
     -- stage work on registered state
     stage2(p2);
     stage1(p1);
     if p3.valid then
       stage3(p3);
+    end;
+
+    -- a pending reservation, or a free one with waiters, resolves in a quiet cycle with no op of the set in P2
+    if RESERVING & !changed & !changed_d1 & !p2.valid
+       & (rsv = VPending | (rsv = VFree & records[0] != TRACKERS)) then
+      if records[0] != TRACKERS then
+        give(records[0]);
+      else
+        rsv := VFree;
+        changed := true;
+      end;
     end;
 
     -- write buffer: take P3's registered result, drain one row when P1 does not read
@@ -763,7 +919,7 @@ end;
 
 function wake_pending(t: tracker): boolean;
 begin
-  return TIMEOUT_REENTRY | slot.busy
+  return TIMEOUT_REENTRY | slot.busy | has_record(t) | rsv_wake = t
        | (trk[t].st = TParked
           & exists u: tracker do looked_up(u) & set_of(trk[u].r) = set_of(trk[t].r) end);
 end;
@@ -775,6 +931,10 @@ invariant "inclusion"
 
 invariant "pinned entry kept"
   forall t: tracker do looked_up(t) -> pin_held(t) end;
+
+invariant "only the holder pins a reserved set"
+  rsv != VHeld
+  | forall t: tracker do (looked_up(t) & t != holder) -> pinned_before[t] end;
 
 invariant "one record per region"
   forall s: set_t do single_record(s) end;
@@ -789,6 +949,18 @@ cover "learning wait"
       (trk[t].st = TParked | trk[t].st = TSlotParked)
       & looked_up(u) & trk[u].learn & trk[u].r = trk[t].r
     end end;
+
+cover "waiter behind a holder"
+  !RESERVING | (rsv = VHeld & records[0] != TRACKERS);
+
+cover "two waiters"
+  !RESERVING | records[1] != TRACKERS;
+
+cover "reservation pending"
+  !RESERVING | rsv = VPending;
+
+cover "reservation passed or resolved"
+  !RESERVING | (rsv = VHeld & rsv_wake != TRACKERS);
 
 liveness "drain"
   !PROGRESS | (stopped & forall t: tracker do trk[t].st = TFree end);

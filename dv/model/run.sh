@@ -8,12 +8,8 @@ limit=${MODEL_TIME_LIMIT:-300}
 threads=${MODEL_THREADS:-3}
 mkdir -p "$build"
 
-if ! command -v rumur >/dev/null 2>&1; then
-  echo "model: installing rumur"
-  apt-get install -y rumur > "$build/apt.log" 2>&1 ||
-    { apt-get update > /dev/null 2>&1 && apt-get install -y rumur >> "$build/apt.log" 2>&1; } ||
-    { echo "model: FAIL, rumur could not be installed"; exit 1; }
-fi
+command -v rumur >/dev/null 2>&1 ||
+  { echo "model: FAIL, rumur not found (install the Debian package rumur)"; exit 1; }
 command -v cc >/dev/null 2>&1 || { echo "model: FAIL, cc not found"; exit 1; }
 
 # copy of a model with constants set, given as NAME=value,NAME=value
@@ -103,7 +99,14 @@ mc7_mark_p1 aeg_pipe SNOOPING=true,TRACKERS=1,MARK_IN_P1=true neither snooped no
 mc10_learn_park aeg_pipe SNOOPING=false,TRACKERS=2,LINES=2,REGIONS=2,WAYS=1,LEARN_PARKS_ON_SLOT=true parked read has a wake-up
 mc11_one_merge aeg_pipe SNOOPING=true,TRACKERS=1,ONE_MERGE=true misses a holder
 mc3_home_write aeg_msg CONFIG=2,READS=2,PROGRESS=false,HOME_WRITES_DIRTY=false stale|last write|granted M
-mc5_init aeg_msg CONFIG=4,READS=1,PEER_ANSWERS_INIT=false join again"
+mc5_init aeg_msg CONFIG=4,READS=1,PEER_ANSWERS_INIT=false join again
+msg_memory aeg_msg CONFIG=6,READS=1,MEMORY_PORT=true,PROGRESS=true -
+mc12_early_kept aeg_msg CONFIG=6,READS=1,MEMORY_PORT=true,PROGRESS=false,DISCARD_EARLY_READ=false stale|last write
+mc13_same_tag aeg_msg CONFIG=6,READS=1,MEMORY_PORT=true,PROGRESS=false,REREAD_AFTER_ANSWER=false stale|last write
+mc14_write_ack aeg_msg CONFIG=6,READS=1,MEMORY_PORT=true,PROGRESS=false,RELEASE_AFTER_WRITE_ACK=false stale|last write
+pipe_reserve aeg_pipe SNOOPING=false,EVICTING=false,RESERVING=true,TRACKERS=3,LINES=2,REGIONS=2,WAYS=1,PROGRESS=false -
+mc15_rsv_p1 aeg_pipe SNOOPING=false,EVICTING=false,RESERVING=true,TRACKERS=3,LINES=2,REGIONS=2,WAYS=1,PROGRESS=false,RSV_CHECK_IN_P1=true only the holder pins
+mc16_rsv_wake aeg_pipe SNOOPING=false,EVICTING=false,RESERVING=true,TRACKERS=3,LINES=2,REGIONS=2,WAYS=1,PROGRESS=false,NO_RSV_WAKE=true parked read has a wake-up"
 [ "${MODEL_COUNTEREXAMPLES:-1}" = 1 ] || runs=$(echo "$runs" | grep -v '^mc')
 
 status=0
