@@ -1604,6 +1604,7 @@ module tb_top;
       "wait_pins_nothing": test_wait_pins_nothing();
       "link_errors_same_cycle": test_link_errors_same_cycle();
       "link_error_protocol": test_link_error_protocol();
+      `include "tb_tests_model.svh"
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
