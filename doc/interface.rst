@@ -302,6 +302,11 @@ answer it with either value of the line. A read whose data the home uses is
 always sent after every write of its line by an earlier request has been
 acknowledged. A read request therefore causes one or two memory reads.
 
+A read whose snoop brings dirty data may complete before its memory read is
+answered, and that answer is then dropped. The memory write of the dirty data
+carries the read's tag, so it is sent after that answer, and the line is
+released only after the write has been acknowledged.
+
 Link layer
 ----------
 
@@ -799,6 +804,9 @@ A release, a pass and a resolution pulse ``rfa_rsv_wake_*`` in the next
 cycle with the set of the reservation and, when a read tracker now holds it,
 that tracker (Requester and filter). Only that tracker re-enters at once.
 The other waiters of the set stay parked, because they would be refused.
+The wake is the only event that re-enters a parked holder when a resolution
+gives it the reservation after the last pin of its set has retired and no
+slot is busy, since no retirement or slot release follows.
 
 While a holder waits for a back-invalidation slot, free slots are kept for
 the holder that began to wait first: only the victim of that holder's op may
