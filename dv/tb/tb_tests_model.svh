@@ -96,7 +96,7 @@
         if (met == 0) error("no read reached memory while a write of its line was unacknowledged");
       end
 
-      // one active way: reads that would hit a reserved set reach the home behind the holder, in order
+      // one active way: reads of a reserved set reach the home behind the holder, in order
       "mc15_rsv_order": begin
         logic [31:0] status;
         longint flip_at;
@@ -127,7 +127,7 @@
           c = line_at(r0, 1);
           d = line_at(r1, 1);
 
-          // a pins the way, b takes the reservation, c and d would hit and wait in that order
+          // a pins the way, b takes the reservation, c and d wait behind it in that order
           start = cycle;
           push_read(0, a, 0);
           wait_cycles(20);
