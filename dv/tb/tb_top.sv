@@ -1610,6 +1610,7 @@ module tb_top;
       "eviction_refused": test_eviction_refused();
       "snoop_split_3s": test_snoop_split(3);
       "snoop_split_4s": test_snoop_split(4);
+      `include "tb_tests_model.svh"
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
