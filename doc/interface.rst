@@ -1342,7 +1342,7 @@ Messages between units
 Units exchange messages in the slot format through ``aeg_lnk``, which sends a
 message to a link port or, when the destination is this socket, loops it back
 to the local unit. The local loopback of SNP has no register. REQ is looped
-back through a request queue per class (4 reads and 4 writebacks) that is
+back through a request queue per class (5 reads and 5 writebacks) that is
 bypassed while it is empty, so on an idle bridge a local request reaches the
 home in the cycle it is offered.
 

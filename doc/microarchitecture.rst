@@ -425,7 +425,7 @@ is split into modules.
    * - ``aeg_hom_mem``
      - Memory port and line buffer
 
-One read and one writeback can be taken per cycle. A read takes its
+One read and one writeback can be taken per cycle. A read is given its
 blocked-line entry when it arrives, and that entry is its place in the line's
 queue. A tracker whose previous memory write is still waiting for its
 acknowledge keeps its memory tag busy, so its next read waits for the
@@ -442,21 +442,41 @@ with and without the local source, from the remote valids and the round-robin
 priority, and the local valid only chooses between the two results and
 drives the last gate of each ready. The other picks of the unit are the
 library's masked pick (``aeg_rr_pick``). The arriving request loads only
-stage registers. A read tracker takes its line, opcode, requester, snoop set
-and table entry number from the arrival stage one cycle later, and a
-writeback tracker and its table entry take their line from the table's
-writeback stage one cycle later, before anything reads them.
+stage registers, the pick's priority and, for the early read described
+below, the memory request register. Its tracker and, for a read, its table
+entry are picked at arrival from registered state, and are taken at the end
+of the arrival stage one cycle later, before anything reads them.
+
+.. list-table:: Taken at the end of the arrival stage
+   :header-rows: 1
+
+   * - Request
+     - State written from the arrival stage
+   * - Read
+     - tracker live and waiting, its line, opcode, requester, snoop set and
+       entry number, the entry valid with its line and the line's tail
+   * - Writeback
+     - tracker live, its requester, its search result, and its line in the
+       tracker and in the table, with the line's tail
+
+The free tracker and free entry picks of the next arrival count the staged
+tracker and entry as taken, from the stage registers, and the entry pick is
+a log-depth pick of the lowest free entry over a registered one-hot of the
+staged entry. The late local valid therefore enables only the stage
+registers, the serialized request register, the memory request register and
+the pick's priority, and no tracker or table state.
 
 The blocked-line table is searched in the cycle after an arrival, from the
 registered line, so the arriving line only loads registers. The tail that an
 arrival hits is cleared at the end of that cycle, and the entries taken in the
 arrival cycle are left out of the search, so the result is the one the table
-held when the request arrived. A read and a writeback of one line taken in the
-same cycle miss each other in that search, so their lines are compared in the
-search cycle as well, and the writeback then waits behind the read, which
-keeps the order that the two had at arrival. An entry released at the end of
-the arrival cycle is no longer valid in the search, and one released in the
-search cycle is not waited for.
+held when the request arrived. The valid bit of a read's entry and the tail
+of every arrival are written at the end of this cycle. A read and a writeback
+of one line taken in the same cycle miss each other in that search, so their
+lines are compared in the search cycle as well, and the writeback then waits
+behind the read, which keeps the order that the two had at arrival. An entry
+released at the end of the arrival cycle is no longer valid in the search,
+and one released in the search cycle is not waited for.
 
 A writeback tracker takes the search result at the end of the search cycle.
 For a read, the result (held or free, the predecessor and whether it is
@@ -504,7 +524,8 @@ The line buffer's write pick moves its priority one cycle after a grant,
 because the grant depends on the late ``lnk_hom_rsp_ready`` and would
 otherwise steer a 64-bit mask. The pick is also registered and checked against
 the candidates when it is used, so the line buffer read address does not
-wait for a 64-way pick.
+wait for a 64-way pick. The tracker of the staged memory write is kept as a
+one-hot vector, so the write enters the memory request pick without a decode.
 
 Responses are registered on arrival and checked in the next cycle against
 what the trackers and entries wait for. A blocked-line entry counts as
@@ -542,19 +563,50 @@ too late for that ready.
      - -66.1
      - -6,773.4
      - 64,006
+   * - none, the design before the arrival stage changes (seed 0)
+     - -131.6
+     - -23,025.5
+     - 63,873
+   * - trackers, table entries and tails taken from the arrival stage
+       (seed 0)
+     - -137.9
+     - -18,200.7
+     - 64,115
+   * - free tracker, entry and memory write picks over registered one-hot
+       vectors (seeds 0 and 1)
+     - -182.0 and -77.9
+     - -5,469.7 and -3,131.8
+     - 65,487 and 65,103
 
 After the early read the worst path ran from the search through the bypass
 result into the snoop lists, and after the result stage from the snoop lists
-through the snoop pick and its index back into the lists. In the last run
-the worst path came from the link's local read queue through the requester
-and the loopback into the read arrival pick and the tracker fields it
-enabled, at -220.2 ps. The same run moved ``aeg_lnk`` from -3.0 ps to -169.9
-ps with no change to it, so figures that cross units vary by that much from
-run to run. The read tracker fields are now written from the arrival stage.
-The home still misses the clock by 66.1 ps, on the same kind of path for
-writebacks: from the link's transmit read queue through the requester and
-the loopback into the writeback arrival pick and the requester and socket
-fields of the writeback trackers, which are still written at arrival.
+through the snoop pick and its index back into the lists. After the
+late-requester pick the worst path came from the link's local read queue
+through the requester and the loopback into the read arrival pick and the
+state that the arrival enabled. The same run moved ``aeg_lnk`` from -3.0 ps
+to -169.9 ps with no change to it, so figures that cross units vary by that
+much from run to run, and each row above is one run.
+
+Before the last two rows that path crossed three units and ended at -131.6
+ps in the write-pending bits of the blocked-line table, with the tails, the
+entry state and the read trackers' wait bits behind it. It started at the
+room register of the link's local read queue and passed the requester's
+request pick, the queue's bypass and the read arrival pick. The writeback
+trackers took the same kind of path through the writeback arrival pick.
+Trackers, table entries and tails are now written from the arrival stage,
+and the free picks take the staged tracker and entry from registered one-hot
+vectors. The local request still reaches the arrival pick in the cycle it is
+offered, so the path still crosses three units, but it ends in the arrival
+stage registers, the serialized request register, the memory request
+register and the pick's priority. Its worst endpoint is a writeback stage
+register at +2.8 ps at seed 0 and the memory request address at +7.6 ps at
+seed 1. These two figures come from a report of the paths that start at the
+local queues' room registers, run by hand on the same sources and seeds as
+``make synth``, which does not report them. The misses left in
+that row lie within the unit: the serialization pick from the read tracker
+state into its own priority (-182.0 ps at seed 0, -121.3 ps before the
+changes) and the snoop pick into the snoop message register (-77.9 ps at
+seed 1).
 
 Snoop responder and back-invalidation (aeg_snp, aeg_biv)
 --------------------------------------------------------
@@ -684,6 +736,14 @@ bypass of the local queue into the home, and the home's ready, which depends
 on that valid, back into the count of a receive read queue. The home's ready
 arrives at 1,440 ps there, and the count still takes six gates after it. The
 same path ends at -212.1 ps in the home's read trackers in that run.
+
+Since the home takes its trackers from the arrival stage, the worst link
+paths in ``make synth`` are of this kind at both seeds: from the room
+register of the local read queue through the requester and the home's ready
+into the count, filled state and write pointer of a local queue (-26.4 ps at
+seed 0, -21.0 ps at seed 1), and into the count of a receive writeback queue
+(-13.8 ps at seed 1). They remain because the home's ready to a queue head
+depends on the local valid of the same cycle.
 
 Configuration (aeg_cfg)
 -----------------------
