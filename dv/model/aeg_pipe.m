@@ -208,8 +208,8 @@ begin
   if has_record(t) then
     for i: 0..TRACKERS-1 do
       if records[i] = t then
-        for j: 0..TRACKERS-2 do
-          if j >= i then
+        for j: 0..TRACKERS-1 do
+          if j >= i & j + 1 < TRACKERS then
             records[j] := records[j + 1];
           end;
         end;
