@@ -137,6 +137,17 @@ package aeg_ref_pkg;
   longint copy_first[MAX_SOCKS][line_t];
   int copy_count[MAX_SOCKS][line_t];
 
+  // reads whose snoops left their home on two or more links, the largest spread of the copies in
+  // cycles, and the copies that left more than 16 cycles after the first
+  longint split_reads = 0;
+  longint split_spread_max = 0;
+  longint split_late = 0;
+
+  // cycles from a fill to its CompAck leaving on a link, per requester socket
+  longint fill_cycle[MAX_SOCKS][line_t];
+  longint ack_after_fill_max[MAX_SOCKS] = '{default: 0};
+  longint acks_after_fill[MAX_SOCKS] = '{default: 0};
+
   ev_t ev_log[$];
   bit ev_on = 0;
 
@@ -416,6 +427,7 @@ package aeg_ref_pkg;
     end
     clear_onway(sock, addr);
     install(sock, addr, st, data);
+    fill_cycle[sock][addr] = cycle;
     log_event(EV_FILL, sock, -1, addr, st == ST_S, 4'd0);
     swmr(addr, "fill");
   endfunction
@@ -532,6 +544,29 @@ package aeg_ref_pkg;
     if (ser_dirty[sock].exists(addr) && ser_dirty[sock][addr]) cov_dirty_replay++;
   endfunction
 
+  // a message slot that a link model took from socket src's transmit port
+  function automatic void link_message(int src, logic [79:0] slot);
+    line_t addr;
+    addr = slot[46:5];
+    if (slot[4:1] == 4'd3 || slot[4:1] == 4'd4) begin
+      if (!copy_first[src].exists(addr)) begin
+        copy_first[src][addr] = cycle;
+        copy_count[src][addr] = 1;
+      end else begin
+        copy_count[src][addr]++;
+        if (copy_count[src][addr] == 2) split_reads++;
+        if (cycle - copy_first[src][addr] > split_spread_max) split_spread_max = cycle - copy_first[src][addr];
+        if (cycle - copy_first[src][addr] > 16) split_late++;
+      end
+    end
+    if (slot[4:1] == 4'd6 && fill_cycle[src].exists(addr)) begin
+      if (cycle - fill_cycle[src][addr] > ack_after_fill_max[src])
+        ack_after_fill_max[src] = cycle - fill_cycle[src][addr];
+      acks_after_fill[src]++;
+      fill_cycle[src].delete(addr);
+    end
+  endfunction
+
   // WbData sent, cancelled when a snoop took the data
   function automatic void wb_data_sent(int sock, line_t addr, bit cancelled);
     log_event(EV_WB_DATA, sock, -1, addr, cancelled, 4'd0);
@@ -553,6 +588,7 @@ package aeg_ref_pkg;
       wb_open[s].delete();
       copy_first[s].delete();
       copy_count[s].delete();
+      fill_cycle[s].delete();
       cmd_q[s].delete();
     end
     golden = memory;

@@ -78,6 +78,7 @@ module aeg_tb_link #(
       logic [79:0] slot;
       slot = flit[2+80*k+:80];
       if (!slot[0]) continue;
+      link_message(SRC, slot);
       case (slot[4:1])
         4'd3, 4'd4: begin
           snoop_msgs++;

@@ -154,44 +154,6 @@
     if (cov_snoop_held == held_before) error("no snoop waited at the llc behind a held eviction");
   endtask
 
-  // snoop copies of one read leaving its home on the links, counted from the serialization of
-  // the read, because one home serializes the reads of a line one after another: reads with two
-  // or more copies, their largest spread in cycles, and how many spread over more than 16 cycles
-  int split_reads = 0;
-  int split_spread_max = 0;
-  int split_late = 0;
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      for (int s = 0; s < SOCKS; s++) begin
-        for (int k = 0; k < 3; k++) begin
-          logic [255:0] flit;
-          if (s >= sock_count || !link_tx_valid[s][k] || !link_tx_ready[s][k]) continue;
-          flit = link_tx_flit[s][k];
-          if (flit[1:0] != 2'd1) continue;
-          for (int q = 0; q < 3; q++) begin
-            logic [79:0] slot;
-            line_t addr;
-            slot = flit[2+80*q+:80];
-            if (!slot[0] || !(slot[4:1] inside {4'd3, 4'd4})) continue;
-            addr = slot[46:5];
-            if (!copy_first[s].exists(addr)) begin
-              copy_first[s][addr] = cycle;
-              copy_count[s][addr] = 1;
-            end else begin
-              int spread;
-              spread = int'(cycle - copy_first[s][addr]);
-              copy_count[s][addr]++;
-              if (copy_count[s][addr] == 2) split_reads++;
-              if (spread > split_spread_max) split_spread_max = spread;
-              if (spread > 16) split_late++;
-            end
-          end
-        end
-      end
-    end
-  end
-
   // random traffic in which the links into the last socket stall far longer than the others, so
   // the snoops of one read can leave its home for different sockets at different times
   task automatic test_snoop_split(int count, int per_socket = 1600);
@@ -205,7 +167,7 @@
     check_memory(1);
     flush_all();
     check_memory(0);
-    test_counts = $sformatf("split_reads=%0d spread_max=%0d spread_over_16=%0d ", split_reads, split_spread_max,
+    test_counts = $sformatf("split_reads=%0d spread_max=%0d copies_over_16=%0d ", split_reads, split_spread_max,
                             split_late);
     if (split_reads == 0) error("no read sent snoops over two links");
   endtask
