@@ -6,11 +6,14 @@
   int pin_sweep_cycles = -1;
 
   // figures of the waiting bound at socket 0 (Filter entries, Passing on): read latency
-  // from llc_req to llc_rsp, reads outstanding, and slot busy time from the observation point
+  // from llc_req to llc_rsp, fill to CompAck on the link as the link models see it, reads
+  // outstanding, and slot busy time from the observation point
   bit pin_watch;
   longint pin_fig_l;
+  longint pin_fig_c;
   longint pin_fig_b;
   int pin_fig_n;
+  longint pin_acks;
 
   task automatic pin_watch_run();
     longint accepted[line_t];
@@ -21,6 +24,8 @@
     pin_fig_l = 0;
     pin_fig_b = 0;
     pin_fig_n = 0;
+    ack_after_fill_max[0] = 0;
+    pin_acks = acks_after_fill[0];
     foreach (slot_from[i]) slot_from[i] = -1;
     while (pin_watch) begin
       @(posedge sock_clk[0]);
@@ -40,6 +45,8 @@
         end
       end
     end
+    pin_fig_c = ack_after_fill_max[0];
+    pin_acks = acks_after_fill[0] - pin_acks;
   endtask
 
   task automatic pin_traffic(region_t region, bit on);
@@ -108,21 +115,27 @@
     @(posedge sock_clk[0]);
     if (pin_read_cycles < 0) error($sformatf("read of line=%h in the pinned set not filled within %0d cycles", other, PIN_BOUND));
 
-    // the read waits behind at most n others of its socket: (n + 2) H, with
-    // H = L + 2B + 6T, L the port latency and 64 cycles of CompAck and merge,
-    // T = 256 + 17 (n + 1), and then its own latency
+    // the read waits behind at most n others of its socket: (n + 2) H, with H = L + 2B + 6T.
+    // L is the port latency, the fill to CompAck time seen on the link and two merges. A merge
+    // is the first op source after initialization, so it waits only for the merges of the other
+    // n reads, each two cycles apart in one set, and has its result four cycles after it is taken.
+    // T = 256 + 17 (n + 1), and then the read's own latency.
     begin
       longint t;
+      longint m;
       longint h;
       longint bound;
       t = 256 + 17 * (pin_fig_n + 1);
-      h = (pin_fig_l + 64) + 2 * pin_fig_b + 6 * t;
+      m = 2 * (2 * (pin_fig_n + 1) + 4);
+      h = (pin_fig_l + pin_fig_c + m) + 2 * pin_fig_b + 6 * t;
       bound = longint'(pin_fig_n + 2) * h + pin_fig_l;
       if (pin_fig_l == 0) error("no read of socket 0 filled while the pinned read waited");
+      else if (pin_acks == 0) error("no CompAck of socket 0 seen on a link while the pinned read waited");
       else if (pin_read_cycles > bound)
-        error($sformatf("read in the pinned set filled after %0d cycles, bound %0d (n=%0d L=%0d B=%0d T=%0d)",
-                        pin_read_cycles, bound, pin_fig_n, pin_fig_l, pin_fig_b, t));
-      test_counts = $sformatf("read_bound=%0d n=%0d L=%0d B=%0d ", bound, pin_fig_n, pin_fig_l, pin_fig_b);
+        error($sformatf("read in the pinned set filled after %0d cycles, bound %0d (n=%0d L=%0d C=%0d M=%0d B=%0d T=%0d)",
+                        pin_read_cycles, bound, pin_fig_n, pin_fig_l, pin_fig_c, m, pin_fig_b, t));
+      test_counts = $sformatf("read_bound=%0d n=%0d L=%0d C=%0d M=%0d B=%0d T=%0d acks=%0d ", bound, pin_fig_n,
+                              pin_fig_l, pin_fig_c, m, pin_fig_b, t, pin_acks);
     end
 
     // a sweep to another single way must evict the counter region
