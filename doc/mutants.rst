@@ -72,18 +72,15 @@ reset. ``top/pinned_set_snoop`` caught the fault only in its first trial, where
 every tracker was fresh from reset and pinned way 0, and it keeps its place in
 the list for the snoop race it was built for.
 
-Row 20 (a writeback search that finds its port busy is never parked) is listed
-as surviving. The only way to reach it was to force ``snp_wbq`` ready low
-inside the bridge, and the testbench no longer forces signals. The requester
-never refused a search in any run through the ports: ready stayed high in
-``random_3s``, ``random_4s``, ``llc_order``, ``wb_meets_binv``,
-``snoop_burst_wb``, ``backinv_meets_snoop``, ``dr06_backinv_dirty``,
-``leave_random``, ``stalled_home`` and the new ``search_backpressure``, which
-holds the links into one bridge and releases its WbGo and snoop traffic in one
-burst. With ready always high the parking register is never used, and
-``search_backpressure`` and ``random_4s`` both pass with the fault. The row
-needs either a proof that the fault cannot change the ports, or a unit-level
-bench of ``aeg_snp`` that drives ``snp_wbq`` ready itself.
+Row 20 (a writeback search that finds its port busy is never parked) is
+caught by ``top/search_refused``. No earlier test made ``aeg_rqt`` refuse a
+search on ``snp_wbq`` from the ports (``search_backpressure`` included, whose
+snoops all miss in the writeback search), so no search ever had to wait.
+``search_refused`` releases snoops
+that hit A's writeback trackers in the same cycles as the local home's WbGo,
+so the answers that carry data and the WbData compete for the buffer port and
+ready drops. Under the fault the refused search is never issued, its snoop
+tracker never answers and the reads behind it get no fill.
 
 Equivalent faults
 -----------------
