@@ -154,6 +154,113 @@
     if (cov_snoop_held == held_before) error("no snoop waited at the llc behind a held eviction");
   endtask
 
+  // evict one line of socket 0 and wait until it is accepted or has been refused for 64 cycles
+  task automatic evict_or_refused(line_t addr, output bit refused);
+    int waited;
+    cmd_q[0].push_back('{CMD_EVICT, addr});
+    waited = 0;
+    while (held[0].exists(addr) && waited < 64) begin
+      @(posedge sock_clk[0]);
+      if (g_sock[0].u_sock.llc_wb_valid && !g_sock[0].u_sock.llc_wb_ready && g_sock[0].u_sock.llc_wb_addr == addr)
+        waited++;
+    end
+    refused = held[0].exists(addr);
+  endtask
+
+  // the same with the links into A held, so WbGo and writeback credits stay on the links. A first
+  // finds how many evictions it accepts before one is refused, then evicts that many again and
+  // a line that B reads meanwhile, whose snoop is let in before the WbGo
+  task automatic test_eviction_refused_link();
+    int accepted_max;
+    int trials;
+    longint held_before;
+    setup_system(4);
+    ev_on = 1;
+    steady_links(20);
+    wb_present_pct = 100;
+    llc_capacity = 1024;
+    accepted_max = -1;
+    trials = 0;
+    held_before = cov_snoop_held;
+    for (int t = 0; t < 3; t++) begin
+      line_t stuck[$];
+      line_t snooped;
+      longint start;
+      int accepted;
+      bit refused;
+      for (int k = 0; k < 120; k++) begin
+        stuck.push_back(line_at(region_at(3, 2100 + 16 * t + k / 8), 8 * t + k % 8));
+        push_read(0, stuck[$], 1);
+      end
+      snooped = line_at(region_at(2, 2100 + 16 * t), 8 * t + 1);
+      push_read(0, snooped, 1);
+      foreach (stuck[i]) begin
+        wait_filled_any(0, stuck[i]);
+        store_line(0, stuck[i]);
+      end
+      wait_filled_any(0, snooped);
+      store_line(0, snooped);
+      drain($sformatf("trial %0d dirty lines", t));
+
+      start = cycle;
+      link_hold[2][0] = 1;
+      link_hold[3][0] = 1;
+      if (t > 0) begin
+        push_read(1, snooped, t % 2);
+        wait_cycles(100);
+      end
+      accepted = 0;
+      refused = 0;
+      foreach (stuck[i]) begin
+        if (t > 0 && accepted == accepted_max) break;
+        evict_or_refused(stuck[i], refused);
+        if (refused) break;
+        accepted++;
+      end
+      if (t == 0) begin
+        if (!refused) error("no eviction was refused with the links into socket 0 held");
+        accepted_max = accepted;
+        link_hold[2][0] = 0;
+        link_hold[3][0] = 0;
+        drain("calibration");
+        continue;
+      end
+      if (refused) begin
+        error($sformatf("trial %0d: eviction refused after %0d, earlier than in the first trial", t, accepted));
+        link_hold[2][0] = 0;
+        link_hold[3][0] = 0;
+        drain($sformatf("trial %0d", t));
+        continue;
+      end
+      evict_or_refused(snooped, refused);
+      if (!refused) error($sformatf("trial %0d: eviction of line=%h accepted after %0d others", t, snooped, accepted));
+
+      // the snoop reaches the llc while the eviction is held, the WbGo come later
+      link_hold[2][0] = 0;
+      wait_cycles(200);
+      if (!held[0].exists(snooped))
+        error($sformatf("trial %0d: eviction of line=%h accepted before the WbGo came in", t, snooped));
+      link_hold[3][0] = 0;
+      wait_filled(1, snooped, start);
+      drain($sformatf("trial %0d", t));
+      if (count_events(EV_WB_DATA, 0, snooped, 0, start) != 0 || count_events(EV_WB_DATA, 0, snooped, 1, start) != 1)
+        error($sformatf("trial %0d: line=%h sent %0d WbData with data and %0d cancelled, expected one cancelled", t,
+                        snooped, count_events(EV_WB_DATA, 0, snooped, 0, start),
+                        count_events(EV_WB_DATA, 0, snooped, 1, start)));
+      if (count_events(EV_SNP_DATA, 0, snooped, -1, start) != 1)
+        error($sformatf("trial %0d: line=%h left socket 0 in %0d SnpData, expected one", t, snooped,
+                        count_events(EV_SNP_DATA, 0, snooped, -1, start)));
+      check_memory(1);
+      check_inclusion($sformatf("trial %0d", t));
+      trials++;
+    end
+    flush_all();
+    check_memory(0);
+    test_counts = $sformatf("trials=%0d accepted_before_refusal=%0d snoop_held_cycles=%0d ", trials, accepted_max,
+                            cov_snoop_held - held_before);
+    if (cov_snoop_held == held_before) error("no snoop waited at the llc behind a held eviction");
+  endtask
+
   // random traffic in which the links into the last socket stall far longer than the others, so
   // the snoops of one read can leave its home for different sockets at different times
   task automatic test_snoop_split(int count, int per_socket = 1600);

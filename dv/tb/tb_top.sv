@@ -1608,6 +1608,7 @@ module tb_top;
       "link_error_protocol": test_link_error_protocol();
       "search_refused": test_search_refused();
       "eviction_refused": test_eviction_refused();
+      "eviction_refused_link": test_eviction_refused_link();
       "snoop_split_3s": test_snoop_split(3);
       "snoop_split_4s": test_snoop_split(4);
       default: error($sformatf("unknown test %s", test_name));
