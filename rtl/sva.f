@@ -13,3 +13,5 @@ rtl/lnk/aeg_lnk_tx_sva.sv
 rtl/hom/aeg_hom_blt_sva.sv
 rtl/rqt/aeg_rqt_pool_sva.sv
 rtl/rfa/aeg_rfa_arb_sva.sv
+rtl/hom/aeg_hom_id_sva.sv
+rtl/rqt/aeg_rqt_id_sva.sv
