@@ -142,9 +142,12 @@ module aeg_hom_msg (
       wire send = pick_valid_q & ~skid_valid_q;
       wire pick_open = ~pick_valid_q | ~skid_valid_q;
 
+      // the priority moves one cycle after the grant, which keeps the second
+      // prefix over the grant off the loop through the pick register
       aeg_rr_pick #(
           .N(RD_N),
-          .W(TRK_W)
+          .W(TRK_W),
+          .ADVANCE_LATE(1)
       ) u_pick (
           .clk(clk),
           .rst_n(rst_n),

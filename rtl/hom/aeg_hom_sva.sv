@@ -146,44 +146,50 @@ module aeg_hom_sva (
     end
   end
 
+  // the properties name the ports themselves, because Verilator samples a
+  // wire declared in the checker after the clock edge
   generate
     for (genvar d = 0; d < SOCKS; d++) begin : g_snp
-      wire [MSG_W-1:0] msg = hom_snp_msg[d*MSG_W+:MSG_W];
-      wire [5:0] hid = msg[AEG_MSG_HID_LSB+:6];
-      wire [5:0] pick_trk = u_msg.snp_pick_trk_flat[d*6+:6];
+      localparam int M = d * MSG_W;
 
       a_snp_stable :
       assert property (@(posedge clk) disable iff (!rst_n)
           hom_snp_valid[d] && !lnk_snp_ready[d] |=> hom_snp_valid[d] && $stable(
-          msg
+          hom_snp_msg[M+:MSG_W]
       ));
 
       // a copy names a serialized read that has d in its set and waits for it
       a_snp_owner :
       assert property (@(posedge clk) disable iff (!rst_n)
-          hom_snp_valid[d] |-> hid < 6'd48 && rd_live_q[hid] && rd_ser_q[hid] && rd_sset_q[hid][d]
-          && rd_pend_q[hid][d] && !rd_todo_q[hid][d]);
+          hom_snp_valid[d] |-> hom_snp_msg[M+AEG_MSG_HID_LSB+:6] < 6'd48
+          && rd_live_q[hom_snp_msg[M+AEG_MSG_HID_LSB+:6]] && rd_ser_q[hom_snp_msg[M+AEG_MSG_HID_LSB+:6]]
+          && rd_sset_q[hom_snp_msg[M+AEG_MSG_HID_LSB+:6]][d] && rd_pend_q[hom_snp_msg[M+AEG_MSG_HID_LSB+:6]][d]
+          && !rd_todo_q[hom_snp_msg[M+AEG_MSG_HID_LSB+:6]][d]);
 
       a_snp_fields :
       assert property (@(posedge clk) disable iff (!rst_n)
-          hom_snp_valid[d] |-> msg[AEG_MSG_VLD] && msg[AEG_MSG_ADDR_LSB+:42] == trk_addr_q[hid]
-          && msg[AEG_MSG_SOC_LSB+:2] == rd_soc_q[hid]
-          && msg[AEG_MSG_OPC_LSB+:4] == (rd_own[hid] ? AEG_MSG_SNP_INV : AEG_MSG_SNP_SHARED));
+          hom_snp_valid[d] |-> hom_snp_msg[M+AEG_MSG_VLD]
+          && hom_snp_msg[M+AEG_MSG_ADDR_LSB+:42] == trk_addr_q[hom_snp_msg[M+AEG_MSG_HID_LSB+:6]]
+          && hom_snp_msg[M+AEG_MSG_SOC_LSB+:2] == rd_soc_q[hom_snp_msg[M+AEG_MSG_HID_LSB+:6]]
+          && hom_snp_msg[M+AEG_MSG_OPC_LSB+:4] ==
+          (rd_own[hom_snp_msg[M+AEG_MSG_HID_LSB+:6]] ? AEG_MSG_SNP_INV : AEG_MSG_SNP_SHARED));
 
       // each copy is sent once
       a_snp_once :
       assert property (@(posedge clk) disable iff (!rst_n)
-          hom_snp_valid[d] && lnk_snp_ready[d] |-> !snp_sent_q[hid][d]);
+          hom_snp_valid[d] && lnk_snp_ready[d] |-> !snp_sent_q[hom_snp_msg[M+AEG_MSG_HID_LSB+:6]][d]);
 
       // the pick register holds a copy that is still to be sent
       a_snp_pick_owner :
       assert property (@(posedge clk) disable iff (!rst_n)
-          u_msg.snp_pick_valid[d] |-> pick_trk < 6'd48 && rd_live_q[pick_trk] && rd_ser_q[pick_trk]
-          && rd_pend_q[pick_trk][d] && !snp_sent_q[pick_trk][d]);
+          u_msg.snp_pick_valid[d] |-> u_msg.snp_pick_trk_flat[d*6+:6] < 6'd48
+          && rd_live_q[u_msg.snp_pick_trk_flat[d*6+:6]] && rd_ser_q[u_msg.snp_pick_trk_flat[d*6+:6]]
+          && rd_pend_q[u_msg.snp_pick_trk_flat[d*6+:6]][d] && !snp_sent_q[u_msg.snp_pick_trk_flat[d*6+:6]][d]);
 
       a_snp_pick_hot :
       assert property (@(posedge clk) disable iff (!rst_n)
-          u_msg.snp_take_flat[d*RD_N+:RD_N] == (u_msg.snp_pick_valid[d] ? (48'd1 << pick_trk) : 48'd0));
+          u_msg.snp_take_flat[d*RD_N+:RD_N] ==
+          (u_msg.snp_pick_valid[d] ? (48'd1 << u_msg.snp_pick_trk_flat[d*6+:6]) : 48'd0));
 
       a_snp_skid :
       assert property (@(posedge clk) disable iff (!rst_n) u_msg.snp_skid_valid[d] |-> hom_snp_valid[d]);
