@@ -243,6 +243,26 @@ Tests are named as bench/test (``make test`` runs them, list in
      - Receive errors wait one cycle, so link errors are captured in flit
        order, and in port order for one cycle.
      - top/link_errors_ports
+   * - IF-8
+     - The home sent one snoop message per cycle, to the lowest socket left
+       on the read's list. A read with three sockets in its snoop set held
+       the snoop port for three cycles, and a copy waiting for the room of
+       one stalled link held the port, and every other snoop of the home,
+       until that link took it. Under the packet workload with requests in
+       40% of cycles every read tracker of the homes filled with reads whose
+       snoops were not yet sent, and ``llc_req`` stopped for 93 cycles at
+       the way-mask reduction.
+     - budget miss (mode-change stop), and one link stops every snoop of a
+       home
+     - The home sends a read's snoop to each socket of its set on a channel
+       of that socket's own, with a round-robin pick, a pick register, an
+       output register and a skid per destination. Several copies can leave
+       in one cycle, and a destination without room or credit holds back
+       only its own copies.
+     - hom/snoop_stall (one destination held for 1,500 cycles while the
+       others are ready, for a remote socket and for the home's own),
+       hom/random_snoop_stall, perf/mode_stop; checker assertions
+       ``a_snp_once``, ``a_snp_all_sent`` and ``a_snp_owner`` on every home
    * - CR-1
      - A read and a writeback of one line are taken by the home in the same
        cycle. The line search runs a cycle later and leaves out the entries

@@ -421,7 +421,7 @@ is split into modules.
    * - ``aeg_hom_blt``
      - Blocked-line table
    * - ``aeg_hom_msg``
-     - Snoop, completion and WbGo output
+     - Snoop output per destination socket, completion and WbGo output
    * - ``aeg_hom_mem``
      - Memory port and line buffer
 
@@ -496,10 +496,34 @@ the ordering rule given under Memory port in the interface specification. Its
 cost is memory bandwidth. In the unit's random tests about one read in 25
 reaches a held line through an idle port and is read twice.
 
-A snoop is sent to the lowest socket left on its tracker's list, and the
-one-hot grant of the snoop pick clears that socket at the tracker, so the
-pick's index only builds the message and stays out of the loop from the
-lists through the pick and back.
+The snoop of a read leaves for every socket of its set independently.
+``aeg_hom_msg`` keeps, for each destination socket, a round-robin pick over
+the read trackers whose list still names that socket, a pick register, an
+output register and a skid. The pick loads the pick register with its one-hot
+grant and tracker number, and that register clears the socket's bit in its
+tracker's list one cycle later, so no tracker state is loaded from a 48-way
+pick in the cycle of the pick. The pick of that cycle leaves out the tracker
+held in the register, whose bit is still set. The pick's priority moves one
+cycle after its grant (the late advance of the library's pick), which keeps a
+second prefix over the grant out of the loop from the pick register through
+the pick and back. The message is built from the registered tracker number.
+The pick register moves on whenever the skid is empty, and the channel's
+ready, which arrives late from the local snoop responder, steers only the
+output register and the skid. Each destination therefore sends one copy per
+cycle while its ready stays high, and copies of one read to several sockets
+often leave in the same cycle. A destination whose ready stays low fills its
+output register and skid, and then only its own pick waits. The pick register
+adds one cycle between a read taking its line and its first snoop on
+``hom_snp``.
+
+The link pushes the channel of a remote socket straight into the SNP staging
+queue of that socket's port, whose not-full state is the channel's ready, so
+a port without snoop credits holds back only its own copies. The channel of
+the home's own socket is looped back to this home's snoop queue head in
+``aeg_snp``. Because up to four copies can leave in one cycle,
+``CNT_HOME_SNOOP`` adds a registered count of the cycle's transfers, where
+every other counter adds one.
+
 The line buffer's write pick moves its priority one cycle after a grant,
 because the grant depends on the late ``lnk_hom_rsp_ready`` and would
 otherwise steer a 64-bit mask. The pick is also registered and checked against

@@ -279,12 +279,13 @@ Stimulus
 A source never has two requests of one line in flight, as the LLC port rules
 require. Each read carries a random snoop set without its own socket and
 decides in advance how every snooped socket answers, with at most one dirty
-answer (SnpData, M). Snoop responses, CompAck and WbData return on
-``lnk_hom`` after random delays and in any order. CompData and WbGo, and the
-snoops, are accepted with random backpressure. Memory answers out of order
-after a random latency and can refuse writes at the port, hold their
-acknowledges, hold read answers, or answer in the cycle after it takes a
-request.
+answer (SnpData, M). Snoop responses, CompAck and WbData return on ``lnk_hom``
+after random delays and in any order. CompData and WbGo are accepted with
+random backpressure, and each snoop channel with random backpressure of its
+own, which some tests hold low on one or two channels for hundreds of cycles.
+Memory answers out of order after a random latency and can refuse writes at
+the port, hold their acknowledges, hold read answers, or answer in the cycle
+after it takes a request.
 
 In the tests with stray messages, ``lnk_hom`` also carries messages that no
 tracker or entry waits for, with random address, state, flag and data. Each
@@ -317,7 +318,10 @@ Checks
        write, a writeback after WbData and its write acknowledge
    * - Snoops
      - Only after serialization, exactly the sockets of the set, one each,
-       SnpShared for RdShared and SnpInv for RdOwn
+       on the channel of that socket, SnpShared for RdShared and SnpInv for
+       RdOwn. None on a channel whose ready was held low. Where a bound is
+       set, every copy to a channel that is not held leaves within that
+       many cycles of serialization.
    * - Completion
      - After every snoop response and the memory read. Granted state per
        the granted state table, present vector, and data equal to the dirty
@@ -373,12 +377,23 @@ Tests
        early answers held until the readers own their lines and have taken
        dirty snoop answers, and one has memory answer in the cycle after
        each early read.
+   * - ``snoop_stall``
+     - Three rounds of 36 reads, 27 of them snooping three sockets and 9
+       snooping two, while one channel is held for 1,500 cycles: a remote
+       socket and the home's own socket with the other channels always
+       ready (bound 64 cycles), then a remote socket with the others ready
+       in 60% of cycles (bound 400). Reads that name the held socket must
+       have sent every other copy and wait, the others must complete, and
+       each of the 297 copies is sent exactly once.
    * - ``random``
      - 20,000 cycles of mixed traffic
    * - ``random_conflict``
      - Most requests on four lines, many dirty answers
    * - ``random_stall``
      - Heavy backpressure and periods of refused writes
+   * - ``random_snoop_stall``
+     - Mixed traffic while one or two snoop channels at a time are held
+       for 100 to 500 cycles
    * - ``reset``
      - Reset under traffic, then requests waiting at the queue heads when
        initialization ends, then traffic again
