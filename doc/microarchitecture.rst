@@ -566,6 +566,10 @@ too late for that ready.
      - -66.1
      - -6,773.4
      - 64,006
+   * - snoop pick, pick register and skid per destination socket (seed 1)
+     - -175.7
+     - -53,030.3
+     - 71,451
 
 After the early read the worst path ran from the search through the bypass
 result into the snoop lists, and after the result stage from the snoop lists
@@ -579,6 +583,14 @@ The home still misses the clock by 66.1 ps, on the same kind of path for
 writebacks: from the link's transmit read queue through the requester and
 the loopback into the writeback arrival pick and the requester and socket
 fields of the writeback trackers, which are still written at arrival.
+
+With a snoop pick per destination socket the home grew by about 7,400 cells.
+In that run the worst home path is the completion pick, from the trackers'
+memory-return bits through the pick into its priority register, which the
+change does not touch, and the paths into the snoop picks meet the clock with
+51.6 ps to spare. A run of the same change with the snoop priority moved in
+the cycle of the grant gave -103.6 ps and -2,663.8 ps for the home, with the
+serialization pick worst and the snoop priority registers at -14.0 ps.
 
 Snoop responder and back-invalidation (aeg_snp, aeg_biv)
 --------------------------------------------------------
