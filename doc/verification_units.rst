@@ -356,6 +356,15 @@ Tests
      - Writebacks, one cancelled, then readers of those lines
    * - ``line_conflict``
      - Four sources on one line, with writebacks and dirty answers
+   * - ``arrival_rd_rd``, ``arrival_rd_wb``, ``arrival_wb_rd``
+     - Two requests of one line from two sockets, read then read, read then
+       WbReq, or WbReq then read, put at their queue heads 0, 1 and 2 cycles
+       apart on an idle home, 12 pairs at each spacing with varied sources,
+       opcodes, dirty answers and cancelled WbData, then a read of the line.
+       The requests must be taken exactly that many cycles apart (two reads
+       offered together one cycle apart), own the line in the order they
+       were taken, a read ahead of a WbReq taken with it, and hand the line
+       over twice.
    * - ``mem_write_stall``
      - Write acknowledges held while clean reads reuse the trackers, then
        writes refused at the port

@@ -297,6 +297,6 @@
       "reset": t_reset();
       "unexpected": t_unexpected(6000, 20);
       "random_unexpected": t_unexpected(20000, 3);
-      default: fail("test", $sformatf("unknown test %s", name));
+      default: run_arrival_test(name);
     endcase
   endtask

@@ -924,6 +924,7 @@ module tb_hom;
   endtask
 
   `include "hom_tests.svh"
+  `include "hom_tests_arrival.svh"
 
   initial begin
     forever begin
