@@ -75,9 +75,11 @@ module aeg_hom_blt (
   // tail search
   // an arrival is searched for in the cycle after it is taken, from its
   // registered line, because the local request reaches the home too late for
-  // a compare against every entry. the tail it hits is cleared only then, and
-  // the entries taken in the searched cycle are left out, so the result is
-  // the one the table gave in the arrival cycle.
+  // a compare against every entry. the tail it hits is cleared only then.
+  // the search reads the entries and tails written at the end of the arrival
+  // cycle, which hold the arrivals of the cycle before, and masks only the
+  // entry and tracker staged now. those belong to the requests taken with
+  // the searched one, which the line compare below covers.
   reg [HLD_N-1:0] fresh;
 
   always @* begin
