@@ -284,6 +284,28 @@ Tests are named as bench/test (``make test`` runs them, list in
      - ordering rule broken, no bound miss shown
      - A take waits in the cycle after a record insert, and an insert holds off the resolution for a cycle, so the picks always hold every record. Checker assertion ``a_rsv_take_first``.
      - rfa/rsv_take_order (the second route). The first route is covered by the assertion only, and the random tests never reach the case.
+   * - CR-7
+     - Read B of line X is taken by the home in cycle t and WbReq W of X in
+       cycle t+1. B's entry and tail are written at the end of t+1, and the
+       microarchitecture notes said that W's search in t+2 leaves out the
+       entries taken in W's arrival cycle, which read as leaving out B. W and
+       B would then both own X, the WbGo could overtake B's snoop, and B
+       would return stale memory. Read then read (two E owners) and WbReq
+       then read would fail the same way.
+     - specification error (data corruption in a design built from the
+       text)
+     - None needed in the design, whose search masks only the entry and
+       writeback tracker staged in the search cycle, which belong to the
+       requests taken in the same cycle as the searched one. The
+       specification now states the rule under Home line search. The
+       search reads the entries and tails written at the end of the arrival
+       cycle and leaves out only the requests of that cycle, which the line
+       compare covers. The microarchitecture notes say the same.
+     - hom/arrival_rd_rd, hom/arrival_rd_wb, hom/arrival_wb_rd (pairs 0, 1
+       and 2 cycles apart, which fail on a copy whose search also leaves
+       out the previous cycle's arrivals); the blocked-line proof, which
+       fails on that copy as well; checker assertions ``a_rd_hit_of_taken``
+       and ``a_wb_hit_of_taken`` on every home
 
 Cases of the CR-4 review that held: a waiter that retires, is reset or is
 replayed while it holds a record; a reservation passed to a waiter whose own

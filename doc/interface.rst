@@ -1405,6 +1405,33 @@ a home without credits never holds back requests to the others. Only
 until the offered request is accepted, except when the port is
 reinitialized. ``lnk_req_ready`` keeps its meaning.
 
+Home line search
+~~~~~~~~~~~~~~~~
+
+``aeg_hom`` serves the requests of one line in the order of the cycles in
+which it takes them from the queue heads, and of a read and a writeback of
+one line taken in the same cycle the read is served first. A request is
+given its tracker, its line and its tail in the line's queue (and, for a
+read, its blocked-line entry) at the end of the cycle after the one in
+which it is taken. A request taken in cycle t searches the blocked-line
+entries and writeback trackers for its line in cycle t+1. The search reads
+the entries, lines and tails written at the end of cycle t, and leaves out
+only the requests taken in cycle t itself. The request then waits for the
+holder whose tail it finds.
+
+Let a request R of line X be taken in cycle t.
+
+* A request of X taken in cycle t-1 has its entry or tracker and its tail
+  written at the end of cycle t, so R finds it. Its own search in cycle t has
+  cleared the tail of the holder before it.
+* A request of X taken in cycle t-2 or earlier is found in the same way,
+  unless a later request of X has taken over the tail.
+* A read and a writeback of X taken together in cycle t miss each other in
+  the search. Their lines are compared in cycle t+1 instead, and the
+  writeback waits for the read and becomes the line's tail.
+* An entry or tracker released at the end of cycle t is not found. One
+  released in cycle t+1 is found, but R does not wait for it.
+
 Error reports
 ~~~~~~~~~~~~~
 

@@ -467,16 +467,17 @@ registers, the serialized request register, the memory request register and
 the pick's priority, and no tracker or table state.
 
 The blocked-line table is searched in the cycle after an arrival, from the
-registered line, so the arriving line only loads registers. The tail that an
-arrival hits is cleared at the end of that cycle, and the entries taken in the
-arrival cycle are left out of the search, so the result is the one the table
-held when the request arrived. The valid bit of a read's entry and the tail
-of every arrival are written at the end of this cycle. A read and a writeback
-of one line taken in the same cycle miss each other in that search, so their
-lines are compared in the search cycle as well, and the writeback then waits
-behind the read, which keeps the order that the two had at arrival. An entry
-released at the end of the arrival cycle is no longer valid in the search,
-and one released in the search cycle is not waited for.
+registered line, so the arriving line only loads registers. The search reads
+the entries and tails written at the end of the arrival cycle, which hold the
+arrivals of the cycle before. Only the entry and writeback tracker staged in
+the search cycle, which belong to arrivals of the same cycle as the searched
+one, are masked, because their valid bit, line and tail are written at the
+end of the search cycle. The tail that an arrival hits is cleared at the end
+of the search cycle. A read and a writeback of one line taken in the same
+cycle miss each other in that search, so their lines are compared in the
+search cycle as well, and the writeback then waits behind the read, which
+keeps the order that the two had at arrival. The rule and its cases are
+given under Home line search in the interface specification.
 
 A writeback tracker takes the search result at the end of the search cycle.
 For a read, the result (held or free, the predecessor and whether it is
