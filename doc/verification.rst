@@ -227,12 +227,16 @@ Link model
 Each direction of a socket pair is a FIFO. Every flit is delayed by 5 to 40
 cycles, and a flit never leaves before the one ahead of it, so order is kept.
 ``lnk_tx_ready`` is dropped for 1 to 12 cycles at random (3% of cycles) to model
-credit stalls of the physical link. The receiving bridge's ``lnk_rx_ready`` is
+credit stalls of the physical link. A test can give the links into one socket
+a stall rate and length of their own. The receiving bridge's ``lnk_rx_ready`` is
 honoured. A test can hold a link through its ``hold`` input. A held link
 accepts flits as usual but delivers none past the end of the current message,
 so the flits queued meanwhile arrive at the line rate once it is let go. The
-model decodes header flits to count snoop messages and flags reserved flit
-types and reserved opcodes.
+model decodes header flits to count snoop messages, flags reserved flit
+types and reserved opcodes, and in ``tb_top`` checks the line of every SnpData
+that it carries. It also passes every message to the reference package, which
+times each CompAck from the fill of its line and the snoop copies of each
+read from the first copy.
 
 APB tasks
 ~~~~~~~~~
@@ -257,6 +261,13 @@ It receives events from the LLC models and from the bound monitors.
    * - Fill value
      - every ``llc_rsp`` transfer
      - The data equals the golden value of the line at that moment
+   * - Snoop data
+     - every SnpData accepted by a link model
+     - The line equals the golden value of the line at that moment. The home
+       cannot grant the line again before the SnpData has reached it, so no
+       later store can have changed the golden value. SnpData that a home
+       sends to itself does not pass a link and is checked through the fill
+       it supplies.
    * - Granted state
      - every ``llc_rsp`` transfer
      - S or E, and E for RdOwn
@@ -339,6 +350,10 @@ interface specification names for the testbench.
    * - ``rfa_res_valid``, ``rfa_res_swp_pinned``, ``rfa_res_addr``
      - ``mask_random``
      - Requires a sweep result that met a pinned entry
+     - no
+   * - ``snp_wbq_valid``, ``rqt_wbq_ready`` of socket 0
+     - ``search_refused``
+     - Requires a writeback search offered while the requester refused it
      - no
    * - Filter op channels (``rqt_req_op``, ``snp_op``, ``rqt_mrg``,
        ``rqt_rpl``, ``biv_swp``, their readies and ``rqt_cancel_p1``) and
@@ -712,6 +727,73 @@ their outcome at the ports and cannot tell which pipeline stage acted. MC-4
 and MC-5 are both ``mc4_leave_read``, and MC-5 is also part of
 ``leave_join``.
 
+Writeback path and snoop spread tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests live in ``dv/tb/tb_tests_wbpath.svh``. They fill the writeback
+path of socket 0 (A) from the ports until a unit refuses work, and spread the
+snoops of one read over links of different speed. The list runs
+``search_refused``, ``eviction_refused``, ``eviction_refused_link`` and
+``snoop_split_4s`` on seeds 1 and 2 and ``snoop_split_3s`` on seed 1. Every fill and every SnpData on a
+link is checked by the reference model.
+
+.. list-table:: Writeback path and snoop spread tests
+   :header-rows: 1
+
+   * - Test
+     - Sockets
+     - What it covers
+   * - ``search_refused``
+     - 4
+     - In four rounds A writes 32 lines homed at A and 36 lines homed at the
+       others. The links into A are held while the other sockets read the 36
+       remote lines, and A's memory is stalled while A evicts all 68 lines
+       back to back. After 150 cycles memory (2 to 4 cycles, always ready)
+       and links are let go together. The held snoops find their lines in
+       A's writeback trackers, and their search answers carry data, while
+       the local home sends WbGo as its writes are acknowledged and A's
+       WbData read the same buffer port. The test requires a cycle in which
+       ``aeg_snp`` offered a search on ``snp_wbq`` and ``aeg_rqt`` refused
+       it, read inside the bridge. Every read must fill with the stored
+       value and memory must match.
+   * - ``eviction_refused``
+     - 3
+     - In three trials A writes 128 lines homed at A, then memory is stalled
+       and A evicts them all. The home's writeback trackers stay busy, A's
+       trackers fill with writebacks waiting for WbGo, and ``llc_wb`` must
+       be refused for 64 cycles in a row. B then reads the line of the held
+       WbDirty and C a line still in the victim buffer. After 400 cycles the
+       held eviction must still be refused and B must have no fill. Memory
+       is then let go. B's fill must carry A's data, taken from the
+       writeback tracker after the LLC answered I, and that line's WbData
+       must be cancelled. C's line is given up from the victim buffer and
+       must send no WbData. The LLC model must have held a snoop behind the
+       presented eviction.
+   * - ``eviction_refused_link``
+     - 4
+     - The writeback path is filled through the links instead. A writes 120
+       lines homed at D and one line x homed at C, and the links from C and
+       D into A are held, so WbGo and writeback credits stay on them. In a
+       first pass A evicts D's lines one at a time until one is refused for
+       64 cycles, which gives the number that A accepts. In two trials B
+       then reads x, whose snoop waits on the held link from C, A evicts
+       that number of D's lines, each of which must be accepted, and then
+       x, which must be refused. The link from C is let go first. After 200
+       cycles x must still be held, and the link from D is then let go. B's
+       fill and the one SnpData of x on the link must carry A's data, and
+       the WbData of x must be cancelled.
+   * - ``snoop_split_3s``, ``snoop_split_4s``
+     - 3, 4
+     - Random traffic as in ``random_3s`` with 1,600 reads per socket and
+       70% of reads outside the socket's own regions. ``lnk_tx_ready`` of
+       every link into the last socket drops at 12% of cycles for up to 60
+       cycles, against 3% and 12 cycles on the other links. The link models
+       count the reads whose snoops left their home on two or more links and
+       how far apart in cycles, keyed by home and line and restarted at each
+       serialization, because a home serializes the reads of one line one
+       after another. The test requires at least one such read. Either order
+       of the copies is allowed, so no order is checked.
+
 Register, link error and mode tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1043,14 +1125,45 @@ must complete within the waiting bound of the specification (Filter entries,
 Waiting bound), and then applies the way mask 0x02, whose way sweep must
 evict R1 and must finish within 20,000 cycles of the APPLY, a generous bound
 of the test. The bound of the read is checked from socket 0's ports and the
-slot observation point alone. While the read waits, the test records the
-most reads outstanding at the port (n, which counts every waiter ahead of
-it), the longest time from a read's acceptance on ``llc_req`` to its fill on
-``llc_rsp`` (L, to which it adds 64 cycles for the CompAck and the probe
-merge), and the longest busy time of a slot in ``aeg_biv.slot_valid_q`` (B).
-It takes T as 256 + 17 (n + 1) and V as 0, because no sweep runs then, and
-requires the read to fill within (n + 2) H plus its own latency L. The traffic then
-stops, and inclusion, single writer and the final memory are checked.
+slot observation point alone. The read must fill within (n + 2) H plus its
+own latency. The terms of H are taken as follows while the read waits.
+
+.. list-table:: Terms of the pinned-read bound
+   :header-rows: 1
+
+   * - Term
+     - How it is taken
+   * - n
+     - Measured. The most reads outstanding at socket 0's LLC port, which
+       counts every waiter ahead of the read.
+   * - L, read part
+     - Measured. The longest time from a read's acceptance on ``llc_req`` to
+       its fill on ``llc_rsp``.
+   * - L, CompAck part (C)
+     - Measured. The longest time from a fill handshake on ``llc_rsp`` to the
+       CompAck of that line leaving socket 0, as the link model sees it. The
+       counter region is homed at socket 1, so every CompAck passes a link,
+       and the test fails when it sees none while the read waits.
+   * - L, merge part (M)
+     - Not visible at the ports, so taken from the interface specification
+       (Filter op record, Pipeline timing). A merge is the first op source
+       after initialization, so it waits only for the merges of the other n
+       reads, two cycles apart in one set, and has its result four cycles
+       after it is taken. Two merges are allowed for (the second merge of
+       Probe merge), M = 2 (2 (n + 1) + 4).
+   * - B
+     - Measured. The longest busy time of a slot in
+       ``aeg_biv.slot_valid_q``.
+   * - T
+     - 256 + 17 (n + 1) with n as measured. The re-entry timer and the wait
+       for ``rqt_rpl`` are not visible at the ports, and with wake events the
+       timer never runs out, so the specification's figures are used.
+   * - V
+     - 0, because no sweep runs while the read waits.
+
+L is then the read part plus C plus M, and H = L + 2B + 6T. The PASS line
+gives the bound and each term. The traffic then stops, and inclusion, single
+writer and the final memory are checked.
 
 Results
 ~~~~~~~
@@ -2073,6 +2186,23 @@ hit each point. The table gives the tests of the final run that hit it.
      - A SnpRsp or SnpData leaves on a link after ``LEAVE`` was written
        (fourth corner case)
      - ``top/departed_llc``, ``top/leave_join``, ``top/leave_rsp_on_link``
+   * - ``search_refused``
+     - ``aeg_snp`` offers a writeback search on ``snp_wbq`` while ``aeg_rqt``
+       holds its ready low, so the search must wait (mutant row 20)
+     - ``top/search_refused``
+   * - ``eviction_held``
+     - A WbDirty or EvictClean is refused on ``llc_wb`` for two cycles or more,
+       longer than a buffer write conflict
+     - ``top/eviction_refused``, ``top/eviction_refused_link``
+   * - ``snoop_meets_held_eviction``
+     - A SnpShared or SnpInv is sent on ``llc_snp`` for the line of an
+       eviction that is presented and refused, so the LLC must hold its
+       answer
+     - ``top/eviction_refused``, ``top/eviction_refused_link``
+   * - ``snoop_copies_apart``
+     - Two snoops that one home tracker sent for one line leave the bridge on
+       different link ports in different cycles
+     - ``top/snoop_split_3s``, ``top/snoop_split_4s``
    * - ``epochs_on_line``
      - A new tracker is written behind an older tracker of the same line that
        sampled the other epoch (fifth corner case)
@@ -2135,7 +2265,10 @@ a covergroup bin has a single entry in the database for every instance of the
 covergroup, and that covergroup counted no sample in tests that reported
 errors, so every cover point is now a cover property, which is named by
 instance. The table names up to three tests that hit each point in the run given under
-Results, directed tests first.
+Results, directed tests first. ``search_refused``, ``eviction_held``,
+``snoop_meets_held_eviction`` and ``snoop_copies_apart`` were added later and
+name the tests written for them. Their hits were seen in the smaller run
+described under Results, which did not include ``eviction_refused_link``.
 
 ``link_error_protocol`` (``dv/tb/tb_tests_cov.svh``) was written for
 ``link_protocol_error``, which no other test reached. With two sockets, socket
@@ -2215,7 +2348,12 @@ under both. With these rows every cover point is hit and the target passes.
 Nothing is missed outside ``aeg_hom``, ``aeg_lnk`` and ``aeg_snp``, and
 ``aeg_top`` holds no statement that Verilator counts. In ``aeg_snp`` the
 parking of a writeback search behind a busy ``snp_wbq`` port (8 lines, 4 arms)
-is reached only by ``search_backpressure``. In ``aeg_lnk`` no test sends a
+is reached only by ``search_backpressure``. ``search_refused``, which makes
+the requester refuse searches, was added after this run. ``make coverage``
+with a list of only ``search_refused``, ``eviction_refused`` and
+``snoop_split_3s`` (seed 1 each) reached every line (199) and branch (100) of
+``aeg_snp``, and hit the four cover points added with them. That run fails
+the target as a whole, because three rows cannot reach the other units. In ``aeg_lnk`` no test sends a
 message beyond the granted credits, so the CREDIT error of a receive-queue
 overflow (1 arm) is not reached, and the transmit side's answer to an
 initialization flit at a port that is still idle (3 lines, 1 arm) needs a flit

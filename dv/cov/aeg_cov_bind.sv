@@ -93,5 +93,14 @@ bind aeg_top aeg_top_cov u_top_cov (
     .pwdata(pwdata),
     .tx_valid(lnk_tx_valid),
     .tx_ready(lnk_tx_ready),
-    .tx_flit(lnk_tx_flit)
+    .tx_flit(lnk_tx_flit),
+    .wb_valid(llc_wb_valid),
+    .wb_ready(llc_wb_ready),
+    .wb_addr(llc_wb_addr),
+    .snp_valid(llc_snp_valid),
+    .snp_ready(llc_snp_ready),
+    .snp_opc(llc_snp_opc),
+    .snp_addr(llc_snp_addr),
+    .wbq_valid(snp_wbq_valid),
+    .wbq_ready(rqt_wbq_ready)
 );
