@@ -136,6 +136,18 @@ module aeg_rfa_rsv (
   reg [KEY_W-1:0] rem_key_q;
   reg quiet_q;
 
+  // copies of the previous decision for the logic of the next one, apart
+  // from those that fan out to every record
+  reg ins_rd_q;
+  reg ins_swp_q;
+  reg [AEG_RQT_W-1:0] ins_rd_id_q;
+  reg srch_q;
+  reg srch_sweep_q;
+  reg [KEY_W-1:0] srch_val_q;
+  reg [RSV_N-1:0] new_sel_q;
+  reg new_valid_q;
+  reg [KEY_W-1:0] new_key_q;
+
   // and the changes of the cycle before that
   reg ins2_q;
   reg rem2_q;
@@ -160,24 +172,15 @@ module aeg_rfa_rsv (
   reg [N*AEG_RQT_W-1:0] cand_id;
   reg [N*KEY_W-1:0] cand_key;
 
-  function rec_is;
-    input valid;
-    input sweep;
-    input [AEG_RQT_W-1:0] id;
-    input [KEY_W-1:0] key;
-    input want_sweep;
-    input [AEG_RQT_W-1:0] want_id;
-    input [KEY_W-1:0] want_key;
-    begin
-      rec_is = valid && (sweep == want_sweep) && (want_sweep ? (key == want_key) : (id == want_id));
-    end
-  endfunction
+  // record removed by the previous cycle's decision, searched now by the key
+  // of a sweep's record or the tracker of a read's
+  reg [KEY_W-1:0] rec_val;
 
-  // record removed by the previous cycle's decision, searched now
   always @(*) begin
     for (i = 0; i < QN; i = i + 1) begin
-      rem_here[i] = rem_q && rec_is(live_q[i], q_sweep_q[i], q_id_q[i*AEG_RQT_W+:AEG_RQT_W],
-          q_key_q[i*KEY_W+:KEY_W], rem_sweep_q, rem_id_q, rem_key_q);
+      rec_val = q_sweep_q[i] ? q_key_q[i*KEY_W+:KEY_W] :
+          {{(KEY_W - AEG_RQT_W) {1'b0}}, q_id_q[i*AEG_RQT_W+:AEG_RQT_W]};
+      rem_here[i] = srch_q && live_q[i] && (q_sweep_q[i] == srch_sweep_q) && (rec_val == srch_val_q);
     end
     live_now = live_q & ~rem_here;
   end
@@ -349,7 +352,7 @@ module aeg_rfa_rsv (
 
   always @(*) begin
     read_rec_p3 = present_q[id_p3];
-    if (ins_q && !ins_sweep_q && (ins_id_q == id_p3)) begin
+    if (ins_rd_q && (ins_rd_id_q == id_p3)) begin
       read_rec_p3 = 1'b1;
     end
     if (rem_q && !rem_sweep_q && (rem_id_q == id_p3)) begin
@@ -366,8 +369,9 @@ module aeg_rfa_rsv (
   wire [RSV_N-1:0] take_pick = rsv_free & (~rsv_free + {{(RSV_N - 1) {1'b0}}, 1'b1});
 
   // a take would jump the waiters of sets without a reservation, so it waits,
-  // and also after an insert, whose record the picks do not hold yet
-  wire take = want_take && (|rsv_free) && !any_found_q && !ins_q && !ins2_q;
+  // and also after an insert of the two cycles before, whose record the
+  // picks do not hold yet
+  wire take = want_take && (|rsv_free) && !any_found_q && !ins_rd_q && !ins_swp_q && !ins2_q;
   wire wait_cond = valid_p3 && !own_p3 &&
       ((read_p3 && (block_p3 || retry_pinned_p3)) || (swp_evict_p3 && swp_pinned_p3));
   wire waiter = wait_cond && !take;
@@ -405,8 +409,8 @@ module aeg_rfa_rsv (
   end
 
   // resolution of a pending or free reservation
-  // it runs only when neither this cycle's op nor the previous cycle changed
-  // a record or a reservation, so the registered picks are exact
+  // it runs only when neither this cycle's op nor the two cycles before
+  // changed a record or a reservation, so the registered picks are exact
   wire [RSV_N-1:0] pend_v = rsv_valid & rsv_pend;
   wire [RSV_N-1:0] pend_pick = pend_v & (~pend_v + {{(RSV_N - 1) {1'b0}}, 1'b1});
   wire [RSV_N-1:0] res_pick = (|pend_v) ? pend_pick : (any_found_q ? take_pick : {RSV_N{1'b0}});
@@ -453,6 +457,7 @@ module aeg_rfa_rsv (
       res_hold_q <= res_due && !res_go && (res_wait_q >= RES_WAIT - WAIT_ONE);
     end
   end
+
   wire res_sweep = res_same ? (|(pend_pick & same_sweep_q)) : any_sweep_q;
   reg [AEG_RQT_W-1:0] res_id;
 
@@ -558,12 +563,17 @@ module aeg_rfa_rsv (
       ins2_q <= 1'b0;
       rem2_q <= 1'b0;
       quiet2_q <= 1'b0;
+      ins_rd_q <= 1'b0;
+      ins_swp_q <= 1'b0;
+      srch_q <= 1'b0;
+      new_sel_q <= {RSV_N{1'b0}};
+      new_valid_q <= 1'b0;
     end else begin
       if (ins_q && !ins_sweep_q) begin
         present_q[ins_id_q] <= 1'b1;
       end
-      if (rem_q && !rem_sweep_q) begin
-        present_q[rem_id_q] <= 1'b0;
+      if (srch_q && !srch_sweep_q) begin
+        present_q[srch_val_q[AEG_RQT_W-1:0]] <= 1'b0;
       end
       ins_q <= ins;
       rem_q <= rem_any;
@@ -571,6 +581,27 @@ module aeg_rfa_rsv (
       ins2_q <= ins_q;
       rem2_q <= rem_q;
       quiet2_q <= quiet_q;
+      ins_rd_q <= ins && read_p3;
+      ins_swp_q <= ins && swp_evict_p3;
+      srch_q <= rem_any;
+      new_sel_q <= take_mask | res_mask;
+      new_valid_q <= take || res_assign;
+    end
+  end
+
+  // a take and a resolution never come together
+  always @(posedge clk) begin
+    ins_rd_id_q <= id_p3;
+    new_key_q <= take ? bankset_p3 : res_key;
+    if (rem_self) begin
+      srch_sweep_q <= swp_evict_p3;
+      srch_val_q <= swp_evict_p3 ? bankset_p3 : {{(KEY_W - AEG_RQT_W) {1'b0}}, id_p3};
+    end else if (pass) begin
+      srch_sweep_q <= pass_sweep;
+      srch_val_q <= pass_sweep ? bankset_p3 : {{(KEY_W - AEG_RQT_W) {1'b0}}, pass_id};
+    end else if (res_assign) begin
+      srch_sweep_q <= res_sweep;
+      srch_val_q <= res_sweep ? res_key : {{(KEY_W - AEG_RQT_W) {1'b0}}, res_id};
     end
   end
 
@@ -670,18 +701,15 @@ module aeg_rfa_rsv (
   end
 
   // the compares follow the previous cycle's decision and move with their records
-  reg [QN-1:0] take_here;
-  reg [QN-1:0] res_here;
+  reg [QN-1:0] new_here;
   reg [QN-1:0] match_next[0:RSV_N-1];
 
   always @(*) begin
     for (i = 0; i < QN; i = i + 1) begin
-      take_here[i] = (q_key_q[i*KEY_W+:KEY_W] == take_key_q);
-      res_here[i]  = (q_key_q[i*KEY_W+:KEY_W] == res_key_q);
+      new_here[i] = new_valid_q && (q_key_q[i*KEY_W+:KEY_W] == new_key_q);
     end
     for (e = 0; e < RSV_N; e = e + 1) begin
-      match_next[e] = take_mask_q[e] ? take_here :
-          (res_mask_q[e] ? (res_here & {QN{res_assign_q}}) : match_q[e]);
+      match_next[e] = new_sel_q[e] ? new_here : match_q[e];
     end
   end
 
