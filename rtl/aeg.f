@@ -21,7 +21,6 @@ rtl/rqt/aeg_rqt_trk.v
 rtl/rqt/aeg_rqt_tx.v
 rtl/rqt/aeg_rqt_wake.v
 rtl/rqt/aeg_rqt_wbs.v
-rtl/rqt/aeg_rqt_pick.v
 rtl/hom/aeg_hom.v
 rtl/hom/aeg_hom_arv.v
 rtl/hom/aeg_hom_blt.v

@@ -67,6 +67,39 @@ module aeg_rqt_sva (
     input wire [2:0] room_now,
     input wire fixpend_any_q,
     input wire [95:0] in_fixpend,
+    input wire [95:0] in_line,
+    input wire [95:0] in_fill,
+    input wire fill_pick_load,
+    input wire [95:0] fill_pick_oh,
+    input wire fgrant_valid_q,
+    input wire [95:0] fgrant_q,
+    input wire fskid_valid_q,
+    input wire fpick_open,
+    input wire [6:0] fpick_id_q,
+    input wire [6:0] fskid_id_q,
+    input wire [95:0] in_wake,
+    input wire req_pick_load,
+    input wire [95:0] req_pick_oh,
+    input wire pick_cand,
+    input wire cgrant_open,
+    input wire cgrant_valid_q,
+    input wire [95:0] cgrant_q,
+    input wire cskid_valid_q,
+    input wire [95:0] cskid_q,
+    input wire [95:0] in_mrg,
+    input wire rpl_pick_load,
+    input wire [95:0] rpl_pick_oh,
+    input wire rgrant_valid_q,
+    input wire [95:0] rgrant_q,
+    input wire rskid_valid_q,
+    input wire [6:0] rskid_id_q,
+    input wire [6:0] rpl_id_q,
+    input wire mrg_pick_load,
+    input wire [95:0] mrg_pick_oh,
+    input wire mgrant_valid_q,
+    input wire [95:0] mgrant_q,
+    input wire mskid_valid_q,
+    input wire [66:0] mskid_op_q,
     input wire [7:0] rqt_pin_mask_p2,
     input wire [7:0] rqt_learn_mask_p2
 );
@@ -221,6 +254,188 @@ module aeg_rqt_sva (
   a_line_once_in_pipe :
   assert property (@(posedge clk) disable iff (!rst_n) !line_twice);
 
+  // grants of the cycle before, by tracker number
+  reg [127:0] cgrant_was;
+  reg [127:0] rgrant_was;
+  reg [127:0] mgrant_was;
+  reg [127:0] fgrant_was;
+  always @(posedge clk) begin
+    fgrant_was <= {32'd0, fgrant_q};
+    cgrant_was <= {32'd0, cgrant_q};
+    rgrant_was <= {32'd0, rgrant_q};
+    mgrant_was <= {32'd0, mgrant_q};
+  end
+
+  // lookup grants. a grant names one tracker that still waits in its line state and is
+  // not picked again, the skid register is held until the front opens and then moves
+  // into it, and the front grant goes into the op register in its order
+  a_req_grant_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) cgrant_valid_q |-> $onehot(cgrant_q));
+
+  a_req_skid_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) cskid_valid_q |-> cgrant_valid_q && $onehot(
+      cskid_q
+  ) && ((cskid_q & cgrant_q) == 96'd0));
+
+  a_req_grant_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cgrant_valid_q |-> (cgrant_q & ~in_line) == 96'd0);
+
+  a_req_skid_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cskid_valid_q |-> (cskid_q & ~in_line) == 96'd0);
+
+  a_req_pick_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_pick_load |-> ((req_pick_oh & ~in_line) == 96'd0) &&
+      !(cgrant_valid_q && ((req_pick_oh & cgrant_q) != 96'd0)) &&
+      !(cskid_valid_q && ((req_pick_oh & cskid_q) != 96'd0)));
+
+  a_req_grant_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cgrant_valid_q && !cgrant_open |=> cgrant_valid_q && $stable(
+      cgrant_q
+  ));
+
+  a_req_skid_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cskid_valid_q && !cgrant_open |=> cskid_valid_q && $stable(
+      cskid_q
+  ));
+
+  a_req_skid_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cskid_valid_q && cgrant_open |=> cgrant_valid_q && (cgrant_q == $past(
+      cskid_q
+  )));
+
+  a_req_grant_out :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_cand |=> rqt_req_op_valid && cgrant_was[op_id]);
+
+  // re-entry and merge grants. a grant names one tracker that still waits in its bid
+  // state and is not picked again, it is held until it moves, it moves into the op
+  // register or the skid register, and the skid register goes out before it
+  wire rpl_free = !rqt_rpl_valid || rfa_rpl_ready;
+  wire rgrant_move = rgrant_valid_q && !rskid_valid_q;
+  wire mrg_free = !rqt_mrg_valid || rfa_mrg_ready;
+  wire mgrant_move = mgrant_valid_q && !mskid_valid_q;
+  wire [6:0] mrg_op_id = rqt_mrg_op[52:46];
+  wire [6:0] mskid_id = mskid_op_q[52:46];
+
+  a_rpl_grant_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) rgrant_valid_q |-> $onehot(rgrant_q));
+
+  a_rpl_grant_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rgrant_valid_q |-> (rgrant_q & ~in_wake) == 96'd0);
+
+  a_rpl_pick_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rpl_pick_load |-> ((rpl_pick_oh & ~in_wake) == 96'd0) &&
+      !(rgrant_valid_q && ((rpl_pick_oh & rgrant_q) != 96'd0)));
+
+  a_rpl_grant_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rgrant_valid_q && !rgrant_move |=> rgrant_valid_q && $stable(
+      rgrant_q
+  ));
+
+  a_rpl_grant_out :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rgrant_move && rpl_free |=> rqt_rpl_valid && rgrant_was[rpl_id_q]);
+
+  a_rpl_grant_skid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rgrant_move && !rpl_free |=> rskid_valid_q && rgrant_was[rskid_id_q]);
+
+  a_rpl_skid_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rskid_valid_q && !rpl_free |=> rskid_valid_q && $stable(
+      rskid_id_q
+  ));
+
+  a_rpl_skid_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rskid_valid_q && rpl_free |=> rqt_rpl_valid && (rpl_id_q == $past(
+      rskid_id_q
+  )));
+
+  a_rpl_op_names :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rqt_rpl_valid |-> (rqt_rpl_op[52:46] == rpl_id_q));
+
+  a_mrg_grant_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) mgrant_valid_q |-> $onehot(mgrant_q));
+
+  a_mrg_grant_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mgrant_valid_q |-> (mgrant_q & ~in_mrg) == 96'd0);
+
+  a_mrg_pick_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mrg_pick_load |-> ((mrg_pick_oh & ~in_mrg) == 96'd0) &&
+      !(mgrant_valid_q && ((mrg_pick_oh & mgrant_q) != 96'd0)));
+
+  a_mrg_grant_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mgrant_valid_q && !mgrant_move |=> mgrant_valid_q && $stable(
+      mgrant_q
+  ));
+
+  a_mrg_grant_out :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mgrant_move && mrg_free |=> rqt_mrg_valid && mgrant_was[mrg_op_id]);
+
+  a_mrg_grant_skid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mgrant_move && !mrg_free |=> mskid_valid_q && mgrant_was[mskid_id]);
+
+  a_mrg_skid_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mskid_valid_q && !mrg_free |=> mskid_valid_q && $stable(
+      mskid_op_q
+  ));
+
+  a_mrg_skid_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mskid_valid_q && mrg_free |=> rqt_mrg_valid && (rqt_mrg_op == $past(
+      mskid_op_q
+  )));
+
+  // fill grants, as the merge grants, moving into the pick register or its skid
+  wire fgrant_move = fgrant_valid_q && !fskid_valid_q;
+
+  a_fill_grant_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) fgrant_valid_q |-> $onehot(fgrant_q));
+
+  a_fill_grant_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fgrant_valid_q |-> (fgrant_q & ~in_fill) == 96'd0);
+
+  a_fill_pick_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_pick_load |-> ((fill_pick_oh & ~in_fill) == 96'd0) &&
+      !(fgrant_valid_q && ((fill_pick_oh & fgrant_q) != 96'd0)));
+
+  a_fill_grant_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fgrant_valid_q && !fgrant_move |=> fgrant_valid_q && $stable(
+      fgrant_q
+  ));
+
+  a_fill_grant_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fgrant_move && fpick_open |=> fgrant_was[fpick_id_q]);
+
+  a_fill_grant_skid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fgrant_move && !fpick_open |=> fskid_valid_q && fgrant_was[fskid_id_q]);
+
+  // a merge on the channel belongs to a tracker that waits for its result
+  a_mrg_op_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) rqt_mrg_valid |-> in_mrgw[mrg_op_id]);
+
   // a learning way is a pinned way
   a_learn_pinned :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -239,9 +454,38 @@ bind aeg_rqt aeg_rqt_sva u_sva (
     .cnt_wb_q(u_pool.cnt_wb_q),
     .cnt_bv_q(u_pool.cnt_bv_q),
     .free_cnt(u_pool.free_cnt),
-    .wb_need (u_pool.wb_need),
-    .bv_need (u_pool.bv_need),
-    .room_q  (u_pool.room_q),
+    .wb_need(u_pool.wb_need),
+    .bv_need(u_pool.bv_need),
+    .room_q(u_pool.room_q),
     .room_now(u_pool.room_now),
+    .fill_pick_load(u_tx.fill_pick_load),
+    .fill_pick_oh(u_tx.fill_pick_oh),
+    .fgrant_valid_q(u_tx.fgrant_valid_q),
+    .fgrant_q(u_tx.fgrant_q),
+    .fskid_valid_q(u_tx.fskid_valid_q),
+    .fpick_open(u_tx.fpick_open),
+    .fpick_id_q(u_tx.fpick_id_q),
+    .fskid_id_q(u_tx.fskid_id_q),
+    .req_pick_load(u_ops.req_pick_load),
+    .req_pick_oh(u_ops.req_pick_oh),
+    .pick_cand(u_ops.pick_cand),
+    .cgrant_open(u_ops.cgrant_open),
+    .cgrant_valid_q(u_ops.cgrant_valid_q),
+    .cgrant_q(u_ops.cgrant_q),
+    .cskid_valid_q(u_ops.cskid_valid_q),
+    .cskid_q(u_ops.cskid_q),
+    .rpl_pick_load(u_ops.rpl_pick_load),
+    .rpl_pick_oh(u_ops.rpl_pick_oh),
+    .rgrant_valid_q(u_ops.rgrant_valid_q),
+    .rgrant_q(u_ops.rgrant_q),
+    .rskid_valid_q(u_ops.rskid_valid_q),
+    .rskid_id_q(u_ops.rskid_id_q),
+    .rpl_id_q(u_ops.rpl_id_q),
+    .mrg_pick_load(u_ops.mrg_pick_load),
+    .mrg_pick_oh(u_ops.mrg_pick_oh),
+    .mgrant_valid_q(u_ops.mgrant_valid_q),
+    .mgrant_q(u_ops.mgrant_q),
+    .mskid_valid_q(u_ops.mskid_valid_q),
+    .mskid_op_q(u_ops.mskid_op_q),
     .*
 );

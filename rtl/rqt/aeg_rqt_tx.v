@@ -71,6 +71,7 @@ module aeg_rqt_tx #(
 );
 
   `include "aeg_defs.vh"
+  `include "aeg_onehot.vh"
 
   function [MSG_W-1:0] msg_record;
     input [AEG_OPC_W-1:0] opc;
@@ -149,7 +150,8 @@ module aeg_rqt_tx #(
   localparam [AEG_HOM_W-1:0] NO_HID = {AEG_HOM_W{1'b0}};
   localparam [ID_W-1:0] NO_RID = {ID_W{1'b0}};
 
-  // candidates are registered, less the one taken in the same cycle
+  // candidates are registered, less the one taken in the same cycle and a held grant
+  wire [N-1:0] fill_taken;
   reg [N-1:0] send_ready_q;
   reg [N-1:0] rsp_ready_q;
   reg [N-1:0] fill_ready_q;
@@ -162,7 +164,7 @@ module aeg_rqt_tx #(
     end else begin
       send_ready_q <= send_cand & ~send_load;
       rsp_ready_q  <= rsp_cand & ~rsp_load;
-      fill_ready_q <= fill_cand & ~fill_load;
+      fill_ready_q <= fill_cand & ~fill_taken;
     end
   end
 
@@ -203,9 +205,10 @@ module aeg_rqt_tx #(
   wire [ID_W-1:0] send_pick;
   wire [N-1:0] send_pick_oh;
 
-  aeg_rqt_pick #(
+  aeg_rr_pick #(
       .N(N),
-      .W(ID_W)
+      .W(ID_W),
+      .ADVANCE_PREFIX(1)
   ) u_send_rr (
       .clk(clk),
       .rst_n(rst_n),
@@ -250,9 +253,10 @@ module aeg_rqt_tx #(
   wire [SLOTS-1:0] head_pick_oh;
   wire sel_head = !lock_valid_q && head_any;
 
-  aeg_rqt_pick #(
+  aeg_rr_pick #(
       .N(SLOTS),
-      .W(SLOT_W)
+      .W(SLOT_W),
+      .ADVANCE_PREFIX(1)
   ) u_head_rr (
       .clk(clk),
       .rst_n(rst_n),
@@ -400,9 +404,10 @@ module aeg_rqt_tx #(
   wire [N-1:0] rsp_reader = rsp_is_wbd & ~trk_given;
   wire [N-1:0] rsp_req = rsp_ready_q & ~(rsp_reader &{N{!rsp_port_ok}});
 
-  aeg_rqt_pick #(
+  aeg_rr_pick #(
       .N(N),
-      .W(ID_W)
+      .W(ID_W),
+      .ADVANCE_PREFIX(1)
   ) u_rsp_rr (
       .clk(clk),
       .rst_n(rst_n),
@@ -546,11 +551,15 @@ module aeg_rqt_tx #(
   assign rsp_fire = rsp_fire_q;
   assign rsp_fire_id = rsp_fire_id_q;
 
-  // fills, a pick register ahead of the output register. the fill buffer is read
-  // with the registered row when the pick moves on, and its line shows in the first
-  // cycle of the output. the llc's ready is late, so a pick that finds the pick
-  // register held waits in a skid register, and the pick waits only for an empty
-  // skid register.
+  // fills, a grant register and a pick register ahead of the output register. the
+  // pick is registered as a grant, and the tracker's record is selected in the next
+  // cycle, when the grant moves on and the tracker learns of it. the fill buffer is
+  // read with the registered row when the pick register moves on, and its line shows
+  // in the first cycle of the output. the llc's ready is late, so a grant that finds
+  // the pick register held moves into a skid register, and the grant waits only for
+  // an empty skid register.
+  reg fgrant_valid_q;
+  reg [N-1:0] fgrant_q;
   reg fpick_valid_q;
   reg [LINE_W-1:0] fpick_addr_q;
   reg [1:0] fpick_state_q;
@@ -569,14 +578,19 @@ module aeg_rqt_tx #(
   wire fill_free = !fill_valid_q || fill_ready;
   wire fill_take = fpick_valid_q && fill_free;
   wire fill_any;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the grant number is encoded from the grant register
   wire [ID_W-1:0] fill_pick;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [N-1:0] fill_pick_oh;
-  wire fill_pick_load = fill_any && !fskid_valid_q;
+  wire fgrant_move = fgrant_valid_q && !fskid_valid_q;
+  wire fill_pick_load = fill_any && !(fgrant_valid_q && fskid_valid_q);
   wire fpick_open = !fpick_valid_q || fill_take;
 
-  aeg_rqt_pick #(
+  aeg_rr_pick #(
       .N(N),
-      .W(ID_W)
+      .W(ID_W),
+      .ADVANCE_LATE(1)
   ) u_fill_rr (
       .clk(clk),
       .rst_n(rst_n),
@@ -589,8 +603,21 @@ module aeg_rqt_tx #(
 
   /* verilator lint_off UNUSEDSIGNAL */
   // records share one width
-  wire [REC_W-1:0] fill_sel = select(fill_rec, fill_pick_oh);
+  wire [REC_W-1:0] fill_sel = select(fill_rec, fgrant_q);
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [ID_W-1:0] fgrant_id = encode(fgrant_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fgrant_valid_q <= 1'b0;
+      fgrant_q <= {N{1'b0}};
+    end else if (fill_pick_load) begin
+      fgrant_valid_q <= 1'b1;
+      fgrant_q <= fill_pick_oh;
+    end else if (fgrant_move) begin
+      fgrant_valid_q <= 1'b0;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -604,25 +631,25 @@ module aeg_rqt_tx #(
       fskid_id_q <= {ID_W{1'b0}};
     end else begin
       if (fpick_open) begin
-        fpick_valid_q <= fskid_valid_q || fill_pick_load;
+        fpick_valid_q <= fskid_valid_q || fgrant_move;
         if (fskid_valid_q) begin
           fpick_addr_q  <= fskid_addr_q;
           fpick_state_q <= fskid_state_q;
           fpick_id_q    <= fskid_id_q;
-        end else if (fill_pick_load) begin
+        end else if (fgrant_move) begin
           fpick_addr_q  <= fill_sel[2+:LINE_W];
           fpick_state_q <= fill_sel[1:0];
-          fpick_id_q    <= fill_pick;
+          fpick_id_q    <= fgrant_id;
         end
       end
 
       if (fpick_open) begin
         fskid_valid_q <= 1'b0;
-      end else if (fill_pick_load) begin
+      end else if (fgrant_move) begin
         fskid_valid_q <= 1'b1;
         fskid_addr_q  <= fill_sel[2+:LINE_W];
         fskid_state_q <= fill_sel[1:0];
-        fskid_id_q    <= fill_pick;
+        fskid_id_q    <= fgrant_id;
       end
     end
   end
@@ -659,7 +686,9 @@ module aeg_rqt_tx #(
   assign fill_addr = fill_addr_q;
   assign fill_state = fill_state_q;
   assign fill_data = fill_from_buf_q ? fill_rdata : fill_data_q;
-  assign fill_load = fill_pick_load ? fill_pick_oh : {N{1'b0}};
+  assign fill_load = fgrant_move ? fgrant_q : {N{1'b0}};
+  assign fill_taken = (fill_pick_load ? fill_pick_oh : {N{1'b0}}) |
+      (fgrant_valid_q ? fgrant_q : {N{1'b0}});
   // trackers learn of an accepted fill a cycle later, as for responses
   reg fill_fire_q;
   reg [ID_W-1:0] fill_fire_id_q;

@@ -40,9 +40,10 @@ module aeg_rqt_wake #(
     end
   end
 
-  aeg_rqt_pick #(
+  aeg_rr_pick #(
       .N(N),
-      .W(ID_W)
+      .W(ID_W),
+      .ADVANCE_PREFIX(1)
   ) u_done_rr (
       .clk(clk),
       .rst_n(rst_n),
