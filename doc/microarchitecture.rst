@@ -31,22 +31,46 @@ prefix that counts to two beside the one of the writeback pick.
 
 Every pick over the trackers (lookups, re-entries, merges, requests,
 responses, fills and retirements) works on a candidate vector registered in
-the cycle before, less the tracker taken in that cycle. A tracker therefore
-bids one cycle after it enters a state, and the pick never waits for the
-next-state logic of the trackers. Each wait state of a tracker follows the
-state in which it bids, so a taken bid steps the state by one, and that step
-is the last choice of the next state after allocation. The requester's
-round-robin picks
-(``aeg_rqt_pick``) move their priority past the grant with the prefix that
-found it, so the priority register does not wait for the one-hot result.
+the cycle before, less the tracker taken in that cycle and any tracker held
+in a grant register. A tracker therefore bids one cycle after it enters a
+state, and the pick never waits for the next-state logic of the trackers.
+Each wait state of a tracker follows the state in which it bids, so a taken
+bid steps the state by one, and that step is the last choice of the next
+state after allocation.
+
+The round-robin picks over the trackers are the library's (``aeg_rr_pick``),
+whose prefix or is the one that every library pick shares
+(``aeg_prefix.vh``). The request,
+response and retirement picks move their priority past the grant with the
+prefix that found it (``ADVANCE_PREFIX``), so the priority register does not
+wait for the one-hot result. The picks that register their grant move the
+priority one cycle later, from that grant (``ADVANCE_LATE``), which keeps the
+priority register off the pick's own output. The pick in the cycle between
+still starts at the old priority, but the granted tracker is no longer a
+candidate, so it takes the same tracker as an immediate advance would unless
+a new candidate appeared between the old priority and the grant.
+
+The lookup, re-entry and merge picks (``aeg_rqt_ops``) register their one-hot
+grant before it reaches a tracker. In the next cycle the granted tracker's
+record is selected from the grant register into the op register, and the
+tracker learns of the grant and steps to its wait state in the same cycle.
+The filter's ready arrives late, so a grant that finds the op register held
+moves into a skid register instead, and the pick waits only for an empty
+skid register. A lookup grant also waits while a new read or writeback takes
+the op register, and then goes first. A merge record is taken in the cycle in
+which its tracker starts to collect late snoops, so every snoop is either in
+the record or in the tracker's late set. The grant register adds one cycle
+from a tracker's bid to its op on ``rqt_rpl_op`` and ``rqt_mrg_op``, and on
+``rqt_req_op`` for a tracker that bids from its line state. A new read does
+not pass through it.
 
 Line order is kept by a 96 by 96 matrix (``aeg_rqt_dep``) of older trackers of
 the same line, written in the cycle after acceptance and cleared as trackers
 retire. A tracker enters the filter pipeline only when its row is empty. A new
 read bids on ``rqt_req_op`` in the cycle after acceptance and is cancelled in
 P1 when its row turns out not to be empty. A new read or writeback takes the op
-register in its acceptance cycle unless a starved candidate holds it. The
-candidate pick comes from registers, and only its go bit depends on the
+register in its acceptance cycle unless a starved lookup grant holds it. The
+lookup grant comes from registers, and only its go bit depends on the
 acceptances. That bit reaches each tracker as the last choice of its next
 state. Because a tracker looks up only
 after every older tracker of its line has retired, at most one request per
@@ -85,16 +109,20 @@ back-invalidation write, the ``llc_wb`` data waits in a holding register and
 ``llc_wb_ready`` drops for one cycle.
 
 Fills and responses (CompAck and WbData) each pass through a pick register
-before their output register. The pick over the trackers is registered
-together with its message fields and its buffer row, and the buffer is read
-with that registered row when the pick register moves on, so no read address
-comes out of a 96-tracker pick in the same cycle. The line shows on the read
-port in the first cycle of the output register. The pick register adds one
-cycle from a tracker's bid to its fill on ``llc_rsp`` and to its CompAck or
-WbData on ``rqt_rsp``, and the local miss path does not pass through it.
-Because the LLC's ready arrives late, a fill picked while the pick register is
-held waits in a skid register, and the fill pick waits only for an empty skid
-register. Trackers learn that their fill was accepted one cycle later.
+before their output register. The response pick is registered together with
+its message fields and its buffer row. The fill pick is first registered as a
+grant, as the op picks are, and the tracker's record and buffer row are
+selected from that grant when it moves into the pick register, which is also
+when the tracker learns of it. In both, the buffer is read with the registered
+row when the pick register moves on, so no read address comes out of a
+96-tracker pick in the same cycle. The line shows on the read port in the
+first cycle of the output register. The pick register adds one cycle from a
+tracker's bid to its CompAck or WbData on ``rqt_rsp``, the grant and pick
+registers add two to its fill on ``llc_rsp``, and the local miss path passes
+through neither. Because the LLC's ready arrives late, a fill grant that finds
+the pick register held moves into a skid register, and the grant waits only
+for an empty skid register. Trackers learn that their fill was accepted one
+cycle later.
 
 A WbData that needs the buffer is admitted at its pick only while the port is
 offered to responses, and it reads when its pick register moves on, before
@@ -207,15 +235,48 @@ no added cycle.
      - -124.1
      - -1,010.3
      - 182,708
+   * - 9
+     - none, the starting point of rounds 10 to 12
+     - -174.5
+     - -27,324.5
+     - 179,358
+   * - 10
+     - re-entry and merge grants registered before they reach the trackers,
+       one prefix include for every library pick
+     - -134.4
+     - -4,327.4
+     - 181,934
+   * - 11
+     - lookup grants registered, priority of the three op picks moved from the
+       registered grant, grant numbers encoded from the grant registers
+     - -133.8
+     - -17,325.0
+     - 182,832
+   * - 12
+     - fill grant registered ahead of the fill pick register
+     - -141.9
+     - -11,788.7
+     - 182,522
 
-The requester still misses the clock. After the eighth round its worst path
-runs from a tracker's state through the response pick and the selection of
-that tracker's record into the response pick register, and paths from one
-tracker's state through a pick into another tracker's state follow. Rounds 5
-to 8 are runs of the synthesis script of ``make synth`` with more endpoints
-reported. A single
-run's figure is not exact: the starting point measured -398.2 ps, where an
-earlier run of a nearly identical requester had measured -230.9 ps.
+The requester still misses the clock. Before round 10 its worst path ran
+from the merge candidate register through the 96-way merge pick, whose
+prefix synthesis had built as a chain of fourteen gates, into the state of the
+granted tracker, with the re-entry pick close behind. After round 10 the worst
+path was the merge pick's own priority update, after round 11 the fill pick
+into the tracker state. After round 12 it runs from a tracker's state through
+the response pick, whose request vector reads the tracker's writeback data
+state directly, into the state of the granted tracker. At seed 1 the same
+design measured -47.0 ps (total negative slack -594.0 ps), with its worst path
+from the staged request slot through the request send pick into the tracker
+state. None of the op picks is among the ten worst requester endpoints after
+rounds 11 and 12. Rounds 5 to 8 are runs of the synthesis script of
+``make synth`` with more endpoints reported, and rounds 9 to 12 are single
+runs of ``make synth`` at seed 0. A single run's figure is not exact: the starting point measured -398.2 ps, where
+an earlier run of a nearly identical requester had measured -230.9 ps, and
+rounds 10 to 12 differ by less than a change of seed moves an unchanged unit.
+Synthesis rebuilds the prefix of a pick as it sees fit, so registering the
+grant, not the form of the prefix, is what keeps the tracker state off the
+pick.
 
 Filter array and pipeline (aeg_rfa, aeg_rse)
 --------------------------------------------
