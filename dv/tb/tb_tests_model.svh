@@ -4,7 +4,6 @@
         bit watch;
         int met;
         int reread;
-        int wrong;
         int writes_out[line_t];
         line_t tag_line[64];
         bit tag_write[64];
@@ -13,7 +12,6 @@
         trials = 48;
         met = 0;
         reread = 0;
-        wrong = 0;
         setup_system(3);
         ev_on = 1;
         steady_links(12);
@@ -46,11 +44,10 @@
               // a read that met an unacknowledged write of its line is discarded and sent again on its tag
               if (must_reread[tag]) begin
                 must_reread[tag] = 0;
-                if (g_sock[0].u_sock.mem_req_write || addr != tag_line[tag]) begin
-                  wrong++;
+                if (g_sock[0].u_sock.mem_req_write || addr != tag_line[tag])
                   error($sformatf("tag %0d: read of line=%h during its write was not read again", tag,
                                   tag_line[tag]));
-                end else reread++;
+                else reread++;
               end
               if (!g_sock[0].u_sock.mem_req_write && writes_out.exists(addr)) begin
                 met++;
