@@ -106,8 +106,8 @@ synth:
 pnr:
 	UNITS="$(UNITS)" $(PNR_CMD)
 
-# sign-off checks of the synthesized netlist, outside ci
-NETLIST ?= $(BUILD)/synth/aeg_top.v
+# sign-off checks of the synthesized netlist (seed 0 of make synth), outside ci
+NETLIST ?= $(BUILD)/synth/seed_0/aeg_top.v
 
 # top-level random test on the netlist, from unknown values
 gates:
