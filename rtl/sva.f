@@ -15,3 +15,4 @@ rtl/rqt/aeg_rqt_pool_sva.sv
 rtl/rfa/aeg_rfa_arb_sva.sv
 rtl/hom/aeg_hom_id_sva.sv
 rtl/rqt/aeg_rqt_id_sva.sv
+rtl/rfa/aeg_rfa_row_sva.sv
