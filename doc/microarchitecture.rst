@@ -265,10 +265,12 @@ granted tracker, with the re-entry pick close behind. After round 10 the worst
 path was the merge pick's own priority update, after round 11 the fill pick
 into the tracker state. After round 12 it runs from a tracker's state through
 the response pick, whose request vector reads the tracker's writeback data
-state directly, into the state of the granted tracker. At seed 1 the same
-design measured -47.0 ps (total negative slack -594.0 ps), with its worst path
-from the staged request slot through the request send pick into the tracker
-state. None of the op picks is among the ten worst requester endpoints after
+state directly, into the state of the granted tracker. At seed 1 the starting
+point measured -190.6 ps (total negative slack -49,323.9 ps), on a path from
+the filter's op arbiter through the late op ready into the state of the
+granted tracker. Round 12 measured -47.0 ps (-594.0 ps) at seed 1, with its
+worst path from the staged request slot through the request send pick into
+the tracker state. None of the op picks is among the ten worst requester endpoints after
 rounds 11 and 12. Rounds 5 to 8 are runs of the synthesis script of
 ``make synth`` with more endpoints reported, and rounds 9 to 12 are single
 runs of ``make synth`` at seed 0. A single run's figure is not exact: the starting point measured -398.2 ps, where
