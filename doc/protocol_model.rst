@@ -8,13 +8,13 @@ its traffic does not finish within the 300 s limit, so each model is run in conf
 each offer part of the traffic, and every configuration is searched in full.
 
 ``make model`` runs every configuration and every counterexample switch through
-``dv/model/run.sh``, one run after the other. It installs the Debian package ``rumur`` when the
-command is missing. Each run sets the model's constants in a copy, is translated for three
-threads (``MODEL_THREADS``), compiled with ``cc -O2 -mcx16``, checked with the stuttering deadlock
-check and stopped after 300 s (``MODEL_TIME_LIMIT``). The script prints the states and seconds of
-every run and fails on any error in a configuration, on a switch run that does not end with its
-named error, on a run that reaches the time limit and on any result it cannot parse. Names given
-after the build folder select single runs. The target is not part of CI.
+``dv/model/run.sh``, one run after the other. It fails at once when the ``rumur`` command (Debian
+package ``rumur``) is missing. Each run sets the model's constants in a copy, is translated for
+three threads (``MODEL_THREADS``), compiled with ``cc -O2 -mcx16``, checked with the stuttering
+deadlock check and stopped after 300 s (``MODEL_TIME_LIMIT``). The script prints the states and
+seconds of every run and fails on any error in a configuration, on a switch run that does not end
+with its named error, on a run that reaches the time limit and on any result it cannot parse.
+Names given after the build folder select single runs. The target is not part of CI.
 
 Message model
 -------------
@@ -82,21 +82,43 @@ in the whole system at a time.
      - 1
      - Y read, owned and stored by sockets 1 and 2
      - writebacks, filter enable switched by socket 1
+   * - ``msg_memory``
+     - 1
+     - Y read, owned and stored by sockets 1 and 2
+     - writebacks, memory port with the early read
+
+The memory port is modeled only where the constant ``MEMORY_PORT`` is set, in ``msg_memory`` and
+its switch runs. Elsewhere a home reads memory in the step that serializes a read and a write
+completes in the step that issues it. With the port, every home read tracker and writeback
+tracker has a memory tag with one request outstanding, and memory answers the requests of
+different tags in any order. A read returns either the value its line had when the read was
+sent or the value it has when the answer is given, which covers a read that meets a write of
+its line. A write is applied and acknowledged in one step. A read that arrives while its
+tracker's tag is free may be sent to memory at once (the early read). When the line is free at
+arrival, that is, no request for it is being served or waits at the home, the read is
+serialized in the same step and keeps the early read. Otherwise the early read is discarded,
+and the read is sent again with the same tag once the line is the tracker's and the discarded
+read has been answered. Dirty data from a snoop response replaces the memory data, a read
+answer that comes after it is dropped, and the memory write of the dirty data uses the read
+tracker's tag, so it is sent after that answer. The line is released at CompAck once that
+write has been acknowledged, and a writeback releases the line and its tracker at the
+acknowledge of its WbData write. The home completes a read when every snoop response has
+arrived and it holds either dirty data or the memory answer.
 
 The liveness properties (drain and rejoin) are switched on by the constant ``PROGRESS``. Rumur
 proves them in a pass after the search, which is affordable only for small state spaces. In
 ``msg_one`` with the filter switch still included that pass had proved fewer than 1% of about
 906,000 states after 100 s on one thread, following a search of about 930,000 states. They are
-therefore on only in ``msg_epoch`` (drain) and in the ``PEER_ANSWERS_INIT`` run (drain and
-rejoin), whose fault shows only as a socket that can never join again. Deadlock is still
-checked in every run by the stuttering check.
+therefore on only in ``msg_epoch`` and ``msg_memory`` (drain) and in the ``PEER_ANSWERS_INIT`` run
+(drain and rejoin), whose fault shows only as a socket that can never join again. Deadlock is
+still checked in every run by the stuttering check.
 
 Pipeline model
 --------------
 
 The pipeline model is one bank with one set. The constants ``WAYS``, ``REGIONS`` and ``LINES``
 size the set and the regions, and a configuration with more regions than ways needs a victim
-for every new region. It has up to two read trackers, one back-invalidation slot, a write buffer
+for every new region. It has up to three read trackers, one back-invalidation slot, a write buffer
 of four rows and one remote socket that snoops. The ``clock`` rule is one clock. It offers P0 a
 read or a probe merge of a tracker, an EvictClean of a line in the LLC, a snoop, or nothing.
 Fills, retirements and the release of the slot are rules of their own that fire between clocks,
@@ -121,6 +143,22 @@ allocated it has not retired. P2 takes a learn mask of such ways from the tracke
 pin mask, and in P3 the read gets Retry with no hit, no presence bit and no allocation. It parks
 unless a retirement in its set or a slot release happened while it was in P0 to P3, and it is
 woken by the next retirement in its set or slot release.
+
+Set reservations are modeled where the constant ``RESERVING`` is set, with one reservation for the
+one set and a record list of waiting trackers in arrival order. P2 reads the reservation, and in
+P3 a read of another tracker of the reserved set, or any read while the reservation is pending,
+gets Retry, becomes a waiter unless it is one already, and parks. A read that finds every way
+pinned takes the free reservation when there is no waiter, and otherwise becomes a waiter. A read
+that hits or allocates stops being a waiter, and the holder's read releases the reservation. The
+release passes it to the oldest waiter of two cycles before when that waiter still waits, and
+leaves it pending otherwise. A pending reservation, or a free one while waiters exist, is resolved
+in a cycle in which neither P3 nor the P3 of the cycle before changed a waiter or the reservation
+and P2 is empty, because every op is of the one set. It passes to the oldest waiter or, with none,
+frees. A pass or resolution wakes the new holder in the next cycle when it is parked. An op of the
+new holder in P0 or P1 reads the new holder in its P2, and the same-set stall keeps every other op
+of the set out of P2 and P3 in that cycle. A retirement still wakes every parked read of the set,
+the waiters included, and they are refused again while another tracker holds the set. Sweeps and
+the slot wait of a holder are left out.
 
 .. list-table:: Pipeline model configurations
    :header-rows: 1
@@ -160,6 +198,11 @@ woken by the next retirement in its set or slot release.
      - 1, 2, 1
      - as in ``pipe_snoop``
      - yes
+   * - ``pipe_reserve``
+     - 3
+     - 1, 2, 2
+     - none, and no EvictClean
+     - no
 
 .. list-table::
    :header-rows: 1
@@ -222,7 +265,17 @@ Properties
    * - no lost wake-up
      - pipeline
      - a parked read always has a pinning tracker in its set or a busy slot, and a read parked
-       for a slot always has a busy slot
+       for a slot always has a busy slot. With reservations a parked read may instead be a
+       waiter, or the holder with its wake due in the next cycle
+   * - only the holder pins a reserved set
+     - pipeline
+     - while the set is reserved, every tracker that has looked up and not retired is the holder
+       or had looked up when the reservation was taken or passed to the holder
+   * - reservations reached
+     - pipeline
+     - in ``pipe_reserve``, some state has a waiter behind a holder, two waiters, a pending
+       reservation, and a holder that was passed the reservation or given it by a resolution
+       (rumur cover properties)
    * - learning wait reached
      - pipeline
      - in every run with two lines per region, some state has a read parked while another
@@ -299,6 +352,27 @@ the value shown, and ``run.sh`` flips one switch at a time.
      - false
      - no second merge, and the snoops seen during the merge are dropped at its result
      - lookup misses a holder
+   * - ``DISCARD_EARLY_READ``
+     - true
+     - an early read that finds its line held is kept and its answer used
+     - stale fill
+   * - ``REREAD_AFTER_ANSWER``
+     - true
+     - the read is sent again on its tag before the discarded read is answered, and the first
+       answer is taken
+     - stale fill
+   * - ``RELEASE_AFTER_WRITE_ACK``
+     - true
+     - a line is released when its memory write is sent, before the acknowledge
+     - stale fill
+   * - ``RSV_CHECK_IN_P1``
+     - false
+     - reads check the reservation in P1
+     - only the holder pins a reserved set
+   * - ``NO_RSV_WAKE``
+     - false
+     - a pass or resolution wakes nobody
+     - parked read with no wake-up
 
 Protocol rules
 --------------
@@ -347,6 +421,26 @@ The models needed the following rules, which the specification must state.
 #. A tracker records a snoop from the result bus, one cycle after the snoop's P3. A merge
    accepted in the cycle that a snoop's result is on the bus was built without it, so that snoop
    counts as seen during the merge and is set by the second merge.
+#. A read that meets its line held at the home discards its early memory read and reads the
+   line again with the same tag only after the line is its own and the discarded read has
+   been answered. Memory answers tags in any order, so a second read sent on the tag before the
+   first answer leaves the home unable to tell the two answers apart (MC-13).
+#. A line is released only after its memory write has been acknowledged. A read sent after a
+   release that comes with the write still unacknowledged may be answered with the old value
+   (MC-14).
+#. A read whose snoop brings dirty data may complete before its memory read is answered, and
+   that answer is dropped. The write of the dirty data carries the read tracker's tag, so it is
+   sent after the answer. The model decided this, and the interface specification now states it.
+#. A line counts as held for the early read when any request for it is being served or waits
+   at the home, as in the blocked-line table, and not only while the line is being served.
+#. A read of a set checks the reservation in P2. The same-set stall keeps every read of the
+   set out of P2 in the cycle that P3 of the set takes or passes a reservation, so only the
+   holder adds a pin while the set is reserved. Checked in P1, a read one op behind the taker
+   misses the new reservation and pins the set (MC-15).
+#. A pass or resolution must wake a parked holder. A resolution can give the reservation to a
+   waiter after every pin of its set has retired and with no slot busy, and no retirement or
+   slot release then follows (MC-16). The 256-cycle re-entry of the RTL bounds the wait, and
+   the interface specification now names the case.
 
 What the models leave out
 -------------------------
@@ -370,8 +464,12 @@ The message model was cut to shorten its run. Every cut is listed here.
 * Only socket 1 switches the filter enable, and only in ``msg_epoch``. The epoch bit is not held. A switch is allowed only
   while the socket's read tracker has not looked up, which is the drained condition for one
   tracker.
-* The home sends its completion in the step that takes the last snoop response, and memory
-  writes complete in the step that issues them, so the write acknowledge is not modeled.
+* Outside ``msg_memory`` the home reads memory in the step that serializes a read, and memory
+  writes complete in the step that issues them, so the write acknowledge is not modeled there.
+  ``msg_memory`` holds the memory port with one read and one writeback tag per source at each
+  home, one home writeback tracker per source, no bound on the port's bandwidth (a read may
+  be sent early whenever its tag is free) and a write applied and acknowledged in one step.
+  It has no back-invalidation, leave or filter switch, and at most one read in flight.
 * The departure sweep of the single entry runs in the step that removes the socket from the
   member mask.
 * Link queues hold two messages, and an overflow is an error.
@@ -380,17 +478,16 @@ The message model was cut to shorten its run. Every cut is listed here.
 * The victim buffer of the LLC and the held snoop response of a presented WbDirty are not
   modeled, because evictions are accepted in the same step as they are made.
 
-The pipeline model leaves out SnpInv presence clearing, sweeps, set reservations and their
-release wake, departures, the mode and epoch carried from P0 (so broadcast mode, where the
-learning wait does not apply), and the 256-cycle timeout (so that a lost wake-up shows as an
-error). It has one set, so the second set and the ops that pass between sets are not exercised,
-and only the newest row of the write buffer is kept, which is the only one a read of that set
-can see. Trackers take their lookup and merge results in P3, so the cycle between the result bus
-and the tracker record, which the filter closes by adding the result-bus op to its P2 answers,
-is not modeled. A tracker starts to record observed snoops at its lookup, which clears no more
-sharer bits than recording from its allocation. Every read that snooped issues a merge, a
-superset of the merges that can change the entry. At most one snoop and one EvictClean are in P0
-to P3 at a time.
+The pipeline model leaves out SnpInv presence clearing, sweeps, departures, the mode and epoch
+carried from P0 (so broadcast mode, where the learning wait does not apply), and the 256-cycle
+timeout (so that a lost wake-up shows as an error). It has one set, so the second set and the ops
+that pass between sets are not exercised, and only the newest row of the write buffer is kept,
+which is the only one a read of that set can see. Trackers take their lookup and merge results in
+P3, so the cycle between the result bus and the tracker record, which the filter closes by adding
+the result-bus op to its P2 answers, is not modeled. A tracker starts to record observed snoops at
+its lookup, which clears no more sharer bits than recording from its allocation. Every read that
+snooped issues a merge, a superset of the merges that can change the entry. At most one snoop and
+one EvictClean are in P0 to P3 at a time.
 
 No configuration holds two trackers, snoops and victims with lines of two regions at once.
 ``pipe_race`` has two trackers and snoops in one region of two lines, so it checks the learning
@@ -400,21 +497,35 @@ cannot occur. Two ways with three regions of two lines and two trackers did not 
 the limit, even without snoops. The snoop run with one tracker (``pipe_snoop``) is too large for
 the drain pass.
 
+Set reservations are checked only in ``pipe_reserve``, with one reservation, one set, three
+trackers (so at most three waiters), one way and two regions of two lines, which is the
+smallest size at which a holder, a pinning tracker and two waiters meet. It offers no snoops
+and no EvictClean, and sweep reservations, the slot wait of a holder, the passing of a
+reservation between sets and the four reservations of the RTL are left out. The drain pass is
+off there. With EvictClean offered the search had passed 2,450,000 states after 164 s without
+ending, and without it the search ended at about 1.4 million states with the stop-traffic rule,
+after which the drain pass proved about 3,000 states a second, too slow for the limit. A holder
+that is never woken is still found by the no-lost-wake-up invariant (MC-16).
+
 Results
 -------
 
-The table gives the last ``make model`` run, with every run three threads wide and one after the
-other, on a shared 8-core machine whose load average stayed between 78 and 100. The switch runs
-stop at their first error, so their state counts depend on the order in which the threads
-search. ``msg_race`` and ``msg_leave`` reached the 300 s limit in that run, although their model
-had not changed since the previous ``make model`` run, which passed. Both were then run again on
-their own (``dv/model/run.sh BUILD msg_race msg_leave``, two threads each, load average below 25)
-and passed: ``msg_race`` with 3,487,917 states in 222 s and ``msg_leave`` with 1,717,344 states
-in 108 s, both full searches.
+The table gives the last run of every configuration and switch on this design, each three
+threads wide unless said otherwise, on a shared 8-core machine whose load average stayed
+between 50 and 60. ``make model`` was started and ran ``msg_one``, ``pipe_reads`` and ``msg_race``.
+Run one after the other, the remaining runs would not have ended in the time available, so
+``make model`` was stopped and they were run with ``dv/model/run.sh`` in two processes side by
+side. ``mc7_mark_p1`` and ``mc11_one_merge`` were run again after the record shift of the
+reservation list was changed to translate with one tracker. The switch runs stop at their first
+error, so their state counts depend on the order in which the threads search.
 
-Every other configuration passed and every switch found its error, MC-1 to MC-11, so MC-7 is
-now confirmed in the pipeline model. The whole ``make model`` run took 46 minutes, of which the searches
-took 20 minutes and translation and compiling the rest.
+``msg_race`` reached the 300 s limit in three runs at that load, with 1,280,000, 1,890,000 and
+2,370,000 states searched. It was then run on its own and four threads wide
+(``MODEL_THREADS=4``), with the load average between 15 and 20, and passed with a full search
+of 3,487,917 states in 173 s.
+
+Every configuration passed and every switch found its error, MC-1 to MC-16. The searches in
+the table took 1,041 s in all, and translating and compiling took several times as long.
 
 .. list-table:: Model runs (``make model``)
    :header-rows: 1
@@ -425,92 +536,120 @@ took 20 minutes and translation and compiling the rest.
      - verdict
    * - ``msg_one``
      - 463,297
-     - 79 s
+     - 101 s
      - no error
    * - ``msg_race``
      - 3,487,917
-     - 222 s
-     - no error (run again on its own, see above)
+     - 173 s
+     - no error (four threads, on its own, see above)
    * - ``msg_backinv``
      - 226,756
-     - 33 s
+     - 38 s
      - no error
    * - ``msg_leave``
      - 1,717,344
-     - 108 s
-     - no error (run again on its own, see above)
+     - 214 s
+     - no error
    * - ``msg_epoch``
      - 14,474
-     - 4 s
+     - 2 s
+     - no error, drain proved
+   * - ``msg_memory``
+     - 53,925
+     - 17 s
      - no error, drain proved
    * - ``pipe_reads``
      - 428,558
-     - 32 s
+     - 54 s
      - no error, drain proved
    * - ``pipe_snoop``
      - 3,508,470
-     - 159 s
+     - 72 s
      - no error
    * - ``pipe_learn``
      - 382,202
-     - 20 s
+     - 11 s
      - no error, drain proved
    * - ``pipe_learn_ways``
      - 369,818
-     - 29 s
+     - 22 s
      - no error, drain proved
    * - ``pipe_race``
      - 117,272
-     - 11 s
+     - 7 s
      - no error, drain proved
    * - ``pipe_race_victim``
      - 718,658
-     - 63 s
+     - 67 s
      - no error, drain proved
+   * - ``pipe_reserve``
+     - 700,241
+     - 26 s
+     - no error
    * - ``LLC_LINE_ORDER`` false (``msg_backinv``)
-     - 79,184
-     - 10 s
+     - 62,909
+     - 11 s
      - MC-1 found, stale fill
    * - ``GIVEN_MARK`` false (``msg_one``)
-     - 45,777
-     - 4 s
+     - 17,526
+     - 2 s
      - MC-2 found, stale fill
    * - ``HOME_WRITES_DIRTY`` false (``msg_race``)
-     - 1,117,136
-     - 106 s
+     - 2,515,041
+     - 167 s
      - MC-3 found, stale fill
    * - ``FLUSH_AFTER_READS`` false (``msg_leave``)
-     - 4,839
+     - 3,041
      - 1 s
      - MC-4 found, departed socket holds a line
    * - ``PEER_ANSWERS_INIT`` false (``msg_leave``, drain and rejoin on)
      - 192,700
-     - 61 s
+     - 36 s
      - MC-5 found, socket 2 can never join again
    * - ``WB_REGION_PRESENT`` false (``msg_one``)
-     - 2,943
+     - 5,381
      - 0 s
      - MC-9 found, snoop set misses a holder
    * - ``SEARCH_IN_P1`` true (``pipe_reads``)
-     - 18,504
-     - 0 s
+     - 12,508
+     - 1 s
      - MC-6 found, pinned entry kept
    * - ``MARK_IN_P1`` true (``pipe_snoop``)
-     - 100,044
-     - 5 s
+     - 29,792
+     - 0 s
      - MC-7 found, read neither snooped nor marked
    * - ``NO_WAKE_IN_FLIGHT`` true (``pipe_reads``)
-     - 37,094
+     - 24,421
      - 1 s
      - MC-8 found, parked read with no wake-up
    * - ``LEARN_PARKS_ON_SLOT`` true (``pipe_learn``)
-     - 1,031
+     - 1,362
      - 0 s
      - MC-10 found, parked read with no wake-up
    * - ``ONE_MERGE`` true (``pipe_snoop``)
-     - 43,807
+     - 40,845
      - 1 s
      - MC-11 found, lookup misses a holder
+   * - ``DISCARD_EARLY_READ`` false (``msg_memory``)
+     - 577
+     - 0 s
+     - MC-12 found, stale fill
+   * - ``REREAD_AFTER_ANSWER`` false (``msg_memory``)
+     - 3,738
+     - 0 s
+     - MC-13 found, stale fill
+   * - ``RELEASE_AFTER_WRITE_ACK`` false (``msg_memory``)
+     - 862
+     - 0 s
+     - MC-14 found, stale fill
+   * - ``RSV_CHECK_IN_P1`` true (``pipe_reserve``)
+     - 3,198
+     - 0 s
+     - MC-15 found, only the holder pins a reserved set
+   * - ``NO_RSV_WAKE`` true (``pipe_reserve``)
+     - 514,069
+     - 17 s
+     - MC-16 found, parked read with no wake-up
 
 The first ``msg_race`` runs stopped with "snoop set misses a holder of the region" at 226,112
 and then 352,173 states. In both, a socket held Y while the SnpInv of another socket's RdOwn
@@ -625,6 +764,60 @@ MC-11 (``ONE_MERGE``, found). Snoop during the probe merge.
 #. The merge result clears C's bit and leaves R Private.
 #. A must issue a second merge that sets C again, and until its result every read of R at A
    must snoop C. A's RdOwn Z after the merge must snoop C, which holds Z.
+
+MC-12 (``DISCARD_EARLY_READ``, found). Early read kept for a held line.
+
+#. A holds Y in M with value v1 and evicts it. The home takes the WbReq, sends WbGo and
+   receives the WbData, whose memory write is not yet acknowledged.
+#. B's RdOwn Y reaches the home through an idle memory port and is sent to memory at once,
+   before the write or while it is outstanding. Memory answers with the old value.
+#. The home must discard that answer, wait for the line, and read Y again after the write has
+   been acknowledged. B's fill must carry v1.
+
+MC-13 (``REREAD_AFTER_ANSWER``, found). Second read on a busy tag.
+
+#. As MC-12 up to the discarded read, which memory has not yet answered.
+#. The write is acknowledged and the line released to B.
+#. The home must not send B's second read until the first has been answered. On the memory
+   port no tag carries two requests, and B's fill carries v1.
+
+MC-14 (``RELEASE_AFTER_WRITE_ACK``, found). Release before the write acknowledge.
+
+#. A's WbData reaches the home, and the home sends its memory write.
+#. B's RdOwn Y arrives. The line must stay held until the write is acknowledged, so that B's
+   read, early or not, is not kept while the write is outstanding. B's fill carries v1.
+
+``mc12_early_read`` in ``tb_top`` runs MC-12 to MC-14 on three sockets with the home at
+socket 0. Socket 1 owns and stores a line and evicts it, and socket 2 reads it 0 to 141
+cycles later, over 48 lines, with memory answering in 40 to 70 cycles. The testbench memory
+applies a write when it accepts it, so a stale value can only come from a read sent before the
+write. The test therefore also checks the memory port of the home: every read accepted while a
+write of its line is unacknowledged must be followed, on its tag, by a read of the same line.
+The reference model checks every fill.
+
+MC-15 (``RSV_CHECK_IN_P1``, found). Refusal decided ahead of the take.
+
+#. A has one active way in a set, and its tracker for region R0 pins it.
+#. A read of R1 in that set gets Retry with every way pinned and takes the reservation in P3.
+#. A read of R0 from another tracker, one op behind, checks the reservation in P1 before that
+   P3, hits R0 and pins the way. The holder can then be kept out for as long as such reads
+   arrive. With the check in P2 the read is refused.
+
+MC-16 (``NO_RSV_WAKE``, found). Holder with no wake.
+
+#. A reservation is pending after its holder's release, and a waiter of the set is refused and
+   parks.
+#. Every tracker of the set retires, and the slot is free.
+#. The pending reservation is resolved to the waiter, which must be woken. Without the wake it
+   waits for the 256-cycle re-entry.
+
+``mc15_rsv_order`` in ``tb_top`` runs MC-15 on two sockets. Socket 0 applies the way mask
+0x01, and the regions are homed at socket 1 with 80-cycle links, so a tracker stays outstanding.
+Socket 0 reads line a of R0, then 20 cycles later line b of R1 in the same set, 12 to 19 cycles
+later line c of R0 and 4 cycles later line d of R1, over eight sets. The read of b takes the
+reservation, and c, which would hit, and d are refused. The home must serialize b before c and
+c before d, and the reference model checks every fill. MC-16 has no top-level test, because the
+re-entry of the RTL turns it into a delay that the ports show only as time.
 
 Design review coverage
 ----------------------
