@@ -1666,8 +1666,9 @@ Formal proofs
 ``make formal`` proves, with SymbiYosys, the properties that random traffic
 reaches least easily: loss, duplication and reordering in the link queues,
 credit bounds, the order in which a blocked line is served, tracker
-allocation and the filter arbiter's grant bound. Each proof reads one or a few
-modules of the design, unchanged, beside a harness in ``dv/formal`` that
+allocation, tracker-id reuse at the requester and the home, the row seen by
+each filter op and the filter arbiter's grant bound. Each proof reads one or a
+few modules of the design, unchanged, beside a harness in ``dv/formal`` that
 drives their inputs freely within the rules of their neighbours. The
 properties themselves are the concurrent assertions of the sub-unit checkers
 listed below, which are bound to the same modules in every simulation, so
@@ -1684,6 +1685,34 @@ equal the design's own. Because the choice is free, the proof holds for every
 item. In simulation ``pick`` is tied high, so each checker follows the next
 item as soon as the previous one has left.
 
+The id reuse properties keep a shadow of the ids in use, built from the
+allocate and free ports alone. At the requester these are ``alloc_rd``,
+``alloc_wb`` and ``alloc_bv`` from the pool and the retirement vector
+``retire_vec``. At the home they are ``rd_take`` with ``rd_new``, ``wb_take``
+with ``wb_new`` and ``rd_take`` with ``blt_new``, freed by ``rd_done``,
+``wb_done`` and the blocked-line table's release. An id may be given only while
+it is not in the shadow, two sources may not take one id in the same cycle,
+and an id may be freed only while it is in the shadow. The harnesses add, as
+further assertions, that the shadow equals the design's own valid vector,
+which makes the properties inductive.
+
+The row property uses the tracked-address argument. The harness picks one set
+and bank through a free ``watch`` input that holds still after reset. The
+checker keeps the row that the last op of that key left (``rse_row``), or the
+zero row of the initialization walk before any op, and requires the next op
+of the key to find exactly that row in P3, whether it came from the P4
+register, the P2 merge, a write buffer entry or the macro. In the proof the
+RAM wrapper is replaced by a model with the same ports that keeps the watched
+row and returns free data for every other address, and after a write, as the
+macro does. Helper assertions state that the rows of a watched op in P1, P2
+and P4, the write buffer entry and the macro row of the watched key agree
+with the shadow, that the watched set holds at most one buffer entry, that an
+op never follows one of its own set, that no bank has more than four writes
+buffered and in flight, and that nothing is in flight during the walk. The
+walk variant, a bounded run, leaves the helpers out, so that a fault fails
+the property itself. In simulation the checker follows every key at once,
+each with its own shadow row.
+
 .. list-table:: Proofs
    :header-rows: 1
 
@@ -1698,31 +1727,31 @@ item as soon as the previous one has left.
      - No message of a transmit staging queue lost, duplicated or reordered, count within depth
      - ``abc pdr``
      - unbounded
-     - 3
+     - 2
    * - ``lnk_fifo_rx``
      - ``aeg_lnk_fifo`` at 8 entries, 1 pop
      - The same for the credited receive queues
      - ``abc pdr``
      - unbounded
-     - 20
+     - 13
    * - ``lnk_local``
      - ``aeg_lnk_local_queue`` at 5 entries of 2 bits
      - Local requests reach the home once each, in order, whether they pass or wait
      - ``abc pdr``
      - unbounded
-     - 14
+     - 9
    * - ``lnk_merge_hom``
      - ``aeg_lnk_merge`` at 5 sources, ``aeg_rr_pick``
      - Grant within 5 open cycles, one grant only to a waiting source, message leaves once unchanged
      - ``abc pdr``
      - unbounded
-     - 24
+     - 9
    * - ``lnk_merge_rqt``
      - ``aeg_lnk_merge`` at 4 sources, ``aeg_rr_pick``
      - As above, within 4 open cycles
      - ``abc pdr``
      - unbounded
-     - 24
+     - 13
    * - ``lnk_credit``
      - ``aeg_lnk_tx``, ``aeg_lnk_fifo``, ``aeg_rr_pick``
      - Read, writeback and snoop credit never above the grant and never below the credits just taken
@@ -1734,26 +1763,57 @@ item as soon as the previous one has left.
      - Each read or writeback arrival waits for exactly the newest earlier holder of its line
      - ``smtbmc`` bitwuzla, k-induction
      - unbounded (k = 8)
-     - 37
+     - 46
    * - ``rqt_pool``
      - ``aeg_rqt_pool`` at 4 trackers
      - Picks only free trackers, one per source, distinct, counts equal to the valid trackers
      - ``smtbmc`` yices
      - bounded, 8 cycles
-     - 13
+     - 7
    * - ``rfa_arb``
      - ``aeg_rfa_arb``
      - Sources 1 to 3 granted within 16 cycles and the sweep within 24 without a full bank, no op behind one of its own set
      - ``abc bmc3``
      - bounded, 26 cycles
-     - 44
+     - 30
+   * - ``hom_id``
+     - ``aeg_hom`` and all its sub-units at full size (48 read and 16 writeback trackers, 64 table entries), register files free
+     - A read tracker, writeback tracker or blocked-line entry is given only while free and freed only while in use
+     - ``smtbmc`` yices, k-induction
+     - unbounded (k = 6)
+     - 18
+   * - ``rqt_id``
+     - ``aeg_rqt_pool`` at 4 trackers
+     - A tracker is given to one source at a time, only while free
+     - ``smtbmc`` yices, k-induction
+     - unbounded (k = 4)
+     - 2
+   * - ``rfa_row``
+     - ``aeg_rfa`` with ``aeg_rfa_arb``, ``aeg_rfa_wbuf``, ``aeg_rfa_rank``, ``aeg_rfa_repl`` and ``aeg_rfa_rsv`` at full size, one watched row in each bank's RAM model, rows with one free bit in each compared chunk
+     - Every op of the watched set and bank sees in P3 the row left by the op of that key before it
+     - ``smtbmc`` bitwuzla, k-induction
+     - unbounded (k = 3)
+     - 915
+   * - ``rfa_row_walk``
+     - As ``rfa_row``, started at the end of the initialization walk
+     - The same
+     - ``smtbmc`` bitwuzla
+     - bounded, 12 cycles
+     - 579
 
 Unbounded proofs are by ``abc pdr`` or by k-induction (``smtbmc`` in prove
 mode). The blocked-line table is proven with Bitwuzla, because Yices needed
 more than 5 minutes for its induction step on a loaded machine and Bitwuzla
-under one. A bounded proof covers every input sequence of its depth from reset,
+under one. The filter row proofs use Bitwuzla for the same reason: with Yices
+the walk variant spent more than 5 minutes on step 6 at full row width. A bounded proof covers every input sequence of its depth from reset,
 and a property that needs more cycles than that to fail is not covered by it.
-Times are the wall time of each proof in one run of ``make formal``, four proofs at a time (``FORMAL_JOBS=4``), on a shared 8-core machine whose load average stood near 40. That run passed all 9 proofs in 68 s of wall time and 138 s of processor time.
+The walk variant of the row proof starts instead where the initialization
+walk ends, from the state given under Environment, because an op can enter
+the filter only after the 256-cycle walk.
+Times are the wall time of each proof in one run of ``make formal``, two
+proofs at a time (``FORMAL_JOBS=2``), on a shared 8-core machine whose load
+average stood near 50. That run passed all 13 proofs in 915 s of wall time,
+as long as ``rfa_row`` alone, which ran beside all the others.
 
 Sizes
 ~~~~~
@@ -1770,7 +1830,23 @@ two-bit entries, which keeps its proof at 5 entries well inside its limit.
 The blocked-line table is read with two line bits and four lines, under its own sizes of 64 read entries and 16
 writeback trackers, since it only compares lines for equality. The tracker
 pool is a parameterized module and is proven with 4 trackers, 1 kept for
-writebacks and 1 for back-invalidation.
+writebacks and 1 for back-invalidation. Its id reuse proof uses the same size. At
+96 trackers the base case passed but the induction step ran for more than
+10 minutes without an answer, because the helper counts are sums over every
+tracker. The home's id proof reads the whole home at its own sizes. This is
+possible because its invariants hold from one cycle to the next: the shadow
+of each pool equals the pool's own valid vector. The filter row proofs read the filter at its own sizes (four
+banks of 256 sets, 768-bit rows, four-entry write buffers). Only the macros
+are cut down, to one watched row each, by the tracked-address argument, since
+rows of other sets never reach the watched op except through a fault that the
+property catches. The rows are also narrowed by an assumption. Every row that
+enters the filter (from the state engine or from a macro) may carry a free
+bit only at the lowest position of each of the 16 chunks that the P3 write
+compares (bits 0, 48, 96 and so on), and is zero elsewhere. The datapath
+moves whole rows and compares them chunk by chunk, so each chunk can still
+differ or match on its own, but a fault that treats some bits of a chunk
+unlike the others is outside these proofs. At full width the induction had
+not answered after 13 minutes.
 
 Environment
 ~~~~~~~~~~~
@@ -1791,7 +1867,18 @@ those rules is itself an assertion in simulation.
   so releases may come in any order.
 * Tracker pool: trackers are valid from the cycle after allocation to the
   cycle after retirement, and each retirement path retires at most one tracker
-  of its class per cycle.
+  of its class per cycle. The id reuse proof of the pool uses the same rules, so
+  the rule that only a valid tracker retires is assumed there.
+* Home ids: every input of the home is free, apart from the socket number,
+  which holds still after reset. The register files behind the data buffers
+  return free data, since no property reads it.
+* Filter rows: every input of the filter is free, apart from the socket number
+  and the watched key, which hold still. The state engine's row is free, but
+  equals the P3 row whenever ``rse_row_write`` is low, which is the state
+  engine's own rule and is asserted in simulation as ``a_row_keep``. The walk
+  variant holds no reset and starts where the initialization walk ends, with
+  the pipeline, the P4 register and the write buffers empty, the watched row
+  zero and the arbiter and reservation state free.
 * Arbiter: the enable stays high once the filter walk has ended, the op granted
   in one cycle is the P1 op of the next, and a waiting source keeps its valid
   and its op until it is granted, as every channel must. Otherwise source
@@ -1838,6 +1925,17 @@ Sub-unit checkers
    * - ``rtl/rfa/aeg_rfa_sva.sv`` (last block)
      - ``aeg_rfa``
      - ``a_fwd_row``, simulation only
+   * - ``rtl/hom/aeg_hom_id_sva.sv``
+     - ``aeg_hom``
+     - ``a_hid_rd_alloc``, ``a_hid_rd_free``, ``a_hid_wb_alloc``,
+       ``a_hid_wb_free``, ``a_hid_blt_alloc``, ``a_hid_blt_free``
+   * - ``rtl/rqt/aeg_rqt_id_sva.sv``
+     - ``aeg_rqt``
+     - ``a_id_alloc_free``, ``a_id_alloc_once``, and in simulation only
+       ``a_id_free_used``
+   * - ``rtl/rfa/aeg_rfa_row_sva.sv``
+     - ``aeg_rfa``
+     - ``a_row_seen``, and ``a_row_keep``, which the proof assumes
 
 ``a_blt_newest_last`` requires that the newest holder of a line lets go only
 after every older one. The table alone cannot order the releases, which come
@@ -1846,9 +1944,11 @@ simulation, where it ties the table's order to the service order.
 ``a_fwd_row`` follows one filter set from one P3 op to the next and requires
 the row in P3 to equal the row that the op before left, whether it comes from
 the P4 register, the P2 merge, a write buffer or the macro. It takes another
-set once the tracked one has been idle for 64 cycles. It is not proven,
-because the filter pipeline cannot be made small by a parameter and its
-initialization walk alone takes 256 cycles. ``a_retire_quiet`` in the
+set once the tracked one has been idle for 64 cycles. The same requirement
+is proven as ``a_row_seen``, which follows every key from reset, so
+``a_fwd_row`` itself is checked in simulation only. ``a_id_free_used`` is not
+proven, because the requester's retirements come from the whole unit and the
+pool proof assumes them. ``a_retire_quiet`` in the
 requester's checker and ``a_rd_free_quiet`` in the home's are likewise checked
 in simulation only. They require that no requester tracker is retired while
 its request may still leave or its completion may still arrive, and that no
@@ -1870,24 +1970,37 @@ The properties cover the requirements as follows.
   many cycles as it has sources.
 * Trackers: a requester tracker is allocated only while free, to one source,
   and the pool's counts agree with the valid trackers after every allocation
-  and retirement, so each is allocated once and freed once. That no id is
-  reused while a message for it can still arrive is checked in simulation
-  only, by ``a_retire_quiet`` and ``a_rd_free_quiet``.
+  and retirement, so each is allocated once and freed once. At the home, a
+  read tracker, a writeback tracker and a blocked-line entry are each given
+  only while free and freed only while in use, so an id carried by a message
+  names one request at a time. That no id is reused while a message for it
+  can still arrive is checked in simulation only, by ``a_retire_quiet`` and
+  ``a_rd_free_quiet``.
 * Filter pipeline: an op never follows one of its own set in the next cycle,
   every source but the first and the sweep is granted within 16 cycles in
-  which no bank is full, and the sweep within 24 such cycles.
+  which no bank is full, and the sweep within 24 such cycles. Every op finds
+  the row that the op of its set before it left, through the P4 register, the
+  P2 merge, the write buffers and the macros.
 
 Open proofs
 ~~~~~~~~~~~
 
-The tracker pool and the arbiter did not close without a bound. The
+The tracker pool's own properties and the arbiter did not close without a bound. The
 arbiter's depth of 26 is the shortest that shows a sweep op waiting past 24
 cycles, and a copy in which the sweep never turns urgent fails there at step
 25. ``abc pdr`` ran for more than 5 minutes on the pool at 4 trackers and reached frame 28
 after 20 minutes on the arbiter, and neither has induction helpers yet. The
-requester and home trackers' own reuse rule and the filter row forward have no
-proof, as said above. The modules read by each proof are listed in the proof
-table, and a proof must be run again after any of them changes.
+helpers of ``rqt_id`` (per-class counts, the free set and the registered room
+in terms of the trackers outside the free set) may serve the pool's other
+properties too, which has not been tried. The requester's id proof is at 4
+trackers only, and the requester's retirement rule (``a_id_free_used``) has no
+proof. The filter row proof covers rows narrowed as described under Sizes,
+and the walk variant is bounded. The modules read by each proof are listed in
+the proof table, and a proof must be run again after any of them changes. The
+row proof reads ``aeg_rfa_rsv``, ``aeg_rfa_rank`` and ``aeg_rfa_repl`` only
+because ``aeg_rfa`` instantiates them. The flattened model that the solver
+gets holds no cell of these three, so a change in them alone cannot change the
+proof's verdict.
 
 Run and failure
 ~~~~~~~~~~~~~~~
@@ -1934,6 +2047,15 @@ which must fail. It was run once, with these results.
    * - ``rfa_arb``
      - In ``aeg_rfa_arb``, a source turns urgent after 12 cycles instead of 6
      - ``a_arb_bound`` fails at step 17
+   * - ``hom_id``
+     - In ``aeg_hom_arv``, the pick of a read tracker whose tag is idle ignores whether it is live
+     - ``a_hid_rd_alloc`` fails at step 4
+   * - ``rqt_id``
+     - In ``aeg_rqt_pool``, a tracker taken for a back-invalidation stays in the next cycle's free set
+     - the helper that keeps taken trackers out of the free set fails at step 2
+   * - ``rfa_row_walk``
+     - In ``aeg_rfa``, the P1 row never comes from a write buffer entry
+     - ``a_row_seen`` fails at step 8
 
 The assertions were also seen to fire in the simulator on faulted copies.
 With the read pointer fault of ``aeg_lnk_fifo``, ``top/random_2s`` failed on
@@ -1941,7 +2063,9 @@ With the read pointer fault of ``aeg_lnk_fifo``, ``top/random_2s`` failed on
 check. With the search fault of ``aeg_hom_blt``, ``hom/random`` failed on
 ``a_blt_rd_pred`` beside the home checker's own owner checks. With the P2
 merge of ``aeg_rfa`` switched off, ``rfa/random`` failed first on
-``a_fwd_row``.
+``a_fwd_row``. With the write buffer forward into the P1 row removed, ``rfa/random``
+seed 1 failed first on ``a_row_seen``, ahead of ``a_fwd_row`` and of the
+bench's own result checks.
 
 Not covered
 -----------
