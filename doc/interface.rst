@@ -789,10 +789,10 @@ they stood three cycles before the release.
 
 A resolution is due while a reservation is pending, and while one is free
 and a record of a set without a reservation exists as the pass would see it.
-It is made in the first cycle in which neither the op in P3 nor either of
-the two cycles before changed a record or a reservation, and in which
-neither the op in P2 nor the op in P1 is of the set that the resolution
-would name. It passes to the older of the oldest record of its own set and
+It is made in the first cycle in which neither of the two cycles before
+changed a record or a reservation, the op in P3 is not a read or a way or
+flush sweep, and neither the op in P2 nor the op in P1 is of the set that
+the resolution would name. It passes to the older of the oldest record of its own set and
 the oldest record of a set without a reservation, and in the second case it
 then holds that record's set. A pending reservation with neither is freed.
 Pending reservations are resolved first, the lowest one first, one per

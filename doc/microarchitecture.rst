@@ -302,9 +302,11 @@ take is refused when a record was added by either of the two decisions
 before, because that record may belong to a set without a reservation and
 is not yet in the picks. The read or sweep becomes a waiter instead. A
 resolution runs only after two decisions without record or reservation
-changes and when the op in P3 changes neither, so its picks are exact. The
-P1 term of its set check keeps the new holder's first op out of P3 until the
-picks include the resolution.
+changes, so its picks are exact, and only in a cycle whose P3 op is not a
+read or an evicting sweep. Those are the only ops that decide anything in
+P3, so the resolution gate takes a decoded type instead of their decisions
+and runs beside them. The P1 term of its set check keeps the new holder's
+first op out of P3 until the picks include the resolution.
 
 A resolution that stays due counts its cycles. After 16 it raises a
 registered hold that drops the arbiter's enable, so no channel is ready, and
@@ -373,19 +375,36 @@ registered state and adds one gate to the free-slot input of P3.
      - -51.3
      - -69.6
    * - 10
-     - insert compare taken from P2
+     - insert compare taken from P2, in a version that missed a resolution
+       in the insert's P2 cycle
      - -22.1
      - 45.6
+   * - 11
+     - the same with that case covered
+     - -147.8
+     - 11.0
+   * - 12
+     - separate registers for the decisions that reach every record
+     - -65.2
+     - 20.1
+   * - 13
+     - resolution gated by the type of the P3 op instead of its decisions
+     - 3.4
+     - 3.2
 
 ``aeg_biv`` was not changed in these rounds, so its spread from -131.5 ps to
-78.2 ps is the spread of the synthesis runs themselves. Rounds 7 to 10 ran
-with seed 0 only. Up to round 8 the worst path of ``aeg_rfa`` was in
-``aeg_rfa_rsv`` and began at a register that fans out to every record,
-behind the unbuffered fan-out that the synthesis figure charges. In round 7
-it ran from the reservation valid bits through the take, the pass and the
-resolution into the tracker ids of the table. In round 10 it runs from the
-write-buffer state through the grant into the macro address, outside the
-reservation logic.
+78.2 ps is the spread of the synthesis runs themselves. Rounds 7 to 13 ran
+with seed 0 only, and rounds 10 to 13 differ by a few lines each, so most of
+the swing between them is the spread of the runs. Up to round 8 the worst
+path of ``aeg_rfa`` was in ``aeg_rfa_rsv`` and began at a register that
+fans out to every record, behind the unbuffered fan-out that the synthesis
+figure charges. In round 7 it ran from the reservation valid bits through
+the take, the pass and the resolution into the tracker ids of the table. In
+round 10 it ran from the write-buffer state through the grant into the
+macro address. In rounds 11 to 13 it begins at a registered take
+(``take_mask_q``), whose load fell from 118 to 22 in round 12, and runs
+through the table view and the release, pass and resolution logic into the
+removal record.
 
 .. list-table:: Reservation events (``aeg_rfa_rsv``)
    :header-rows: 1

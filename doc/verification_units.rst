@@ -157,6 +157,8 @@ unit is in reset, that ``rfa_init_done`` rises 256 to 260 cycles after reset,
 and that no channel is ready before it. At the end
 of every test, once the write buffers have drained, every row of every bank is
 rebuilt from the writes seen at the macro ports and compared with the model.
+The starvation tests first wait for every tracker to retire, because their
+trackers send merges until then.
 
 Tests
 ~~~~~

@@ -409,8 +409,8 @@ module aeg_rfa_rsv (
   end
 
   // resolution of a pending or free reservation
-  // it runs only when neither this cycle's op nor the two cycles before
-  // changed a record or a reservation, so the registered picks are exact
+  // it runs only when neither of the two cycles before changed a record or
+  // a reservation, so the registered picks are exact
   wire [RSV_N-1:0] pend_v = rsv_valid & rsv_pend;
   wire [RSV_N-1:0] pend_pick = pend_v & (~pend_v + {{(RSV_N - 1) {1'b0}}, 1'b1});
   wire [RSV_N-1:0] res_pick = (|pend_v) ? pend_pick : (any_found_q ? take_pick : {RSV_N{1'b0}});
@@ -430,12 +430,13 @@ module aeg_rfa_rsv (
   end
 
   wire res_assign_want = res_same || any_found_q;
-  // take or insert, written so the insert term does not wait for the take
-  wire p3_busy = rem_self || rel_go || take || (wait_cond && !rec_p3);
+  // only reads and evicting sweeps make decisions in p3, so a resolution in a
+  // cycle without one needs no term of those decisions
+  wire rsv_op_p3 = valid_p3 && (read_p3 || swp_evict_p3);
   // an op of the named set in p1 or p2 would miss the change, and its release
   // would use picks that miss it too
   wire res_p2_clash = (valid_p2 && (res_key == bankset_p2)) || (valid_p1 && (res_key == bankset_p1));
-  wire res_go = quiet_q && quiet2_q && !p3_busy && (|res_pick) &&
+  wire res_go = quiet_q && quiet2_q && !rsv_op_p3 && (|res_pick) &&
       !(res_assign_want && res_p2_clash);
   wire res_assign = res_go && res_assign_want;
 

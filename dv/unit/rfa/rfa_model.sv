@@ -196,6 +196,7 @@ package rfa_model_pkg;
   rec_t cyc_rem_rec;
   bit cyc_ins;
   bit cyc_table;
+  bit cyc_op;
   int unsigned swait_count;
 
   // cycles a resolution has been due, and the hold of new ops it causes
@@ -331,6 +332,7 @@ package rfa_model_pkg;
     cyc_rem = 0;
     cyc_ins = 0;
     cyc_table = 0;
+    cyc_op = 0;
     ev_take = 0;
     ev_release = 0;
     ev_pass = 0;
@@ -353,6 +355,7 @@ package rfa_model_pkg;
     bit take;
     bit waiter;
     rec_t me;
+    cyc_op = 1;
     me.sweep = is_swp;
     me.id = is_swp ? 7'd0 : id;
     me.key = key;
@@ -433,7 +436,8 @@ package rfa_model_pkg;
       if (!before_rsv[i].valid && pick_any() >= 0) due = 1;
     end
     seen_rsv = rsv;
-    if (last_quiet && last_quiet2 && !cyc_rem && !cyc_ins && !cyc_table) begin
+    // a read or an evicting sweep in p3 keeps the resolution off
+    if (last_quiet && last_quiet2 && !cyc_op) begin
       int t;
       int anyp;
       bit pend;

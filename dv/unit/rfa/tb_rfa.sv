@@ -1450,6 +1450,11 @@ module tb_rfa;
     end
   endfunction
 
+  function automatic bit trk_busy();
+    foreach (trk[k]) if (trk[k].valid) return 1;
+    return 0;
+  endfunction
+
   function automatic int alloc_id();
     for (int k = 0; k < 96; k++) begin
       if (!id_busy[k]) begin
@@ -1706,6 +1711,14 @@ module tb_rfa;
     @(negedge clk);
     rst_n <= 1'b1;
     run_test(test_name);
+    // trackers of the starvation tests merge before they retire, so the rows
+    // are compared only once every tracker has retired
+    if (starve_mode) begin
+      longint start;
+      start = cyc;
+      while (trk_busy() && cyc - start < 20000) @(posedge clk);
+      if (trk_busy()) fail("hang", "trackers still valid 20000 cycles after the test");
+    end
     settle();
     wait_cycles(32);
     check_contents();
