@@ -746,16 +746,23 @@ either the requester tracker of a read (the op's id field) or the sweep. A
 released reservation that has not yet been passed on is pending.
 
 1. A read that gets Retry because every active way of its set is pinned takes
-   a free reservation for the set, for its tracker.
+   a free reservation for the set, for its tracker. A read that gets Retry
+   because its victim has presence bits and no back-invalidation slot is free
+   to it takes a free slot reservation for the set, for its tracker.
 2. A way or flush sweep op that must revisit its set takes a free reservation
    for the set, for the sweep.
 3. A read of a reserved set from any tracker but the holder gets Retry, and so
-   does every read of a set whose reservation is pending. The refusal comes
-   before the slot and hit checks, so the read changes nothing, pins nothing
-   and reports no hit.
+   does every read of a set whose reservation is pending. A slot reservation
+   that is not pending refuses only the reads that miss. The refusal comes
+   before the slot check, so the read changes nothing, pins nothing and
+   reports no hit.
 4. The holder's reads are looked up as usual. A read reservation is released
    when a read of the holder hits or allocates. A sweep reservation is
-   released when a sweep op of the set does not have to revisit it.
+   released when a sweep op of the set does not have to revisit it. A slot
+   reservation becomes a full one when a read of its holder gets Retry
+   because every active way of the set is pinned. It stays a slot
+   reservation when it is passed on or resolved within its own set, and a
+   resolution that gives it to another set makes it a full one.
 5. A reservation is taken only when the set holds none, one is free, no
    read or sweep waits in a set that holds none as the pass sees the records
    (Passing on), and no record was made in the two cycles before. A read or
@@ -772,8 +779,8 @@ Passing on
 
 The filter keeps a record of each waiter in arrival order, 112 records in
 all. A read becomes a waiter when it is refused by a reservation, or when it
-gets Retry because every active way of its set is pinned and it takes no
-reservation. A way or flush sweep op becomes a waiter when it must revisit
+gets Retry because every active way of its set is pinned or because no slot
+is free to its victim, and it takes no reservation. A way or flush sweep op becomes a waiter when it must revisit
 its set and takes no reservation. Each tracker, and the sweep in each set,
 has at most one record, made at its first such result, so a waiter keeps its
 place while it re-enters. The record is removed when the read hits or
@@ -811,7 +818,8 @@ The other waiters of the set stay parked, because they would be refused.
 While a holder waits for a back-invalidation slot, free slots are kept for
 the holder that began to wait first: only the victim of that holder's op may
 take one. A read holder waits for a slot from a result with Retry because its
-victim has presence bits and no slot is free to it, and a sweep holder from
+victim has presence bits and no slot is free to it, including the result
+that took its slot reservation, and a sweep holder from
 a result that must revisit the set while no slot is free to it. The wait
 ends at the holder's next result without that condition, or at its release.
 
@@ -862,7 +870,9 @@ holder of its set when it arrived keeps a reservation for at most H, and no
 read takes a reservation while it waits in a set without one. A reservation
 that is released without a pass is resolved within 21 cycles and wakes its
 new holder one cycle later (Passing on). Because there are at most 111
-records ahead, a read of a pinned set is served within 113 (H + 22).
+records ahead, a read of a pinned set is served within 113 (H + 22). A read
+that waits only for a slot holds a slot reservation or waits with a record,
+so the same bound covers it.
 
 Back-invalidation
 -----------------

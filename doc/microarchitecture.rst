@@ -325,6 +325,14 @@ all re-enter at each pass. In ``random_starve`` seed 1, with 94 records at
 the longest, the longest wait of a read was 11,219 cycles when a pass woke
 every parked read of the set and 9,190 cycles with the tracker named.
 
+A read short of a slot for its victim takes a slot reservation, marked by a
+bit of its entry. The P2 compare registers two refusals, one for every
+other read and one for the reads of a slot reservation, and P3 lets the
+second through when the read hits, from the registered hit of the row, so
+hits in the set go on while the holder waits. A take for want of a slot
+sets the holder's slot-wait bit at once, and a Retry for want of a way turns
+the entry into a full reservation through the registered decision.
+
 The slot-wait bits are ordered by a four by four age matrix. While any is
 set, the free slots seen by the replacement logic are forced to zero for
 every op except one of the holder whose bit is oldest. The bar comes from
@@ -391,10 +399,14 @@ registered state and adds one gate to the free-slot input of P3.
      - resolution gated by the type of the P3 op instead of its decisions
      - 3.4
      - 3.2
+   * - 14
+     - slot reservations
+     - -0.5
+     - -33.9
 
 ``aeg_biv`` was not changed in these rounds, so its spread from -131.5 ps to
-78.2 ps is the spread of the synthesis runs themselves. Rounds 7 to 13 ran
-with seed 0 only, and rounds 10 to 13 differ by a few lines each, so most of
+78.2 ps is the spread of the synthesis runs themselves. Rounds 7 to 14 ran
+with seed 0 only, and rounds 10 to 14 differ by a few lines each, so most of
 the swing between them is the spread of the runs. Up to round 8 the worst
 path of ``aeg_rfa`` was in ``aeg_rfa_rsv`` and began at a register that
 fans out to every record, behind the unbuffered fan-out that the synthesis
@@ -404,7 +416,8 @@ round 10 it ran from the write-buffer state through the grant into the
 macro address. In rounds 11 to 13 it begins at a registered take
 (``take_mask_q``), whose load fell from 118 to 22 in round 12, and runs
 through the table view and the release, pass and resolution logic into the
-removal record.
+removal record. In round 14 it runs from the P2 op through the grant into
+the macro address, outside the reservation logic.
 
 .. list-table:: Reservation events (``aeg_rfa_rsv``)
    :header-rows: 1
@@ -442,7 +455,8 @@ hit, no allocation and no reservation.
 
    * - Condition
      - Outcome
-   * - Set reserved for another holder, or its reservation pending
+   * - Set reserved for another holder, or its reservation pending, except a
+       hit in a set held by a slot reservation
      - Retry, waiter recorded
    * - Region held by a back-invalidation slot
      - park
@@ -452,8 +466,8 @@ hit, no allocation and no reservation.
      - hit, presence bit set
    * - Miss with no candidate way, or a victim with lines and no free slot
        (the slots kept for a waiting holder count as not free)
-     - Retry. With no candidate way left, a reservation is taken or a waiter
-       recorded
+     - Retry. A reservation is taken, a slot reservation when a way was
+       left, or a waiter recorded
    * - Miss
      - allocation
 

@@ -127,7 +127,7 @@ free slots that the bench showed in P3. The model then applies the op.
        specification (Filter entries, Passing on), with the records and
        reservations of three cycles before for the picks. A read's refusal
        is taken from the reservations as they stood before the resolution
-       made in its P2 cycle. Free slots kept for a waiting holder count as
+       made in its P2 cycle, and a slot reservation refuses misses only. Free slots kept for a waiting holder count as
        not free for every other op
    * - Resolution bound
      - In every cycle, no resolution has been due for more than 21 cycles.
@@ -262,6 +262,14 @@ Tests
        the wait closest to its bound, the longest hold and wait, the longest
        wait of a resolution and the number of held cycles are printed. Seeds
        1 to 25 run
+   * - ``random_slots``
+     - Reads of eight regions in each of eight sets by trackers that live 20
+       to 40 cycles, with every way active and slots held for up to 600
+       cycles, so the four slots are often all busy and many reads are short
+       of one. Every read, with or without a record, must be served within
+       the waiting bound of ``random_starve``, with no records ahead when it
+       had none. The slots must be all busy in at least a quarter of the
+       cycles and some read must be short of a slot. Seeds 1 to 3 run
    * - ``starve_resolve``
      - Eight sets with one active way each, kept pinned by hot reads of
        trackers that live 20 to 120 cycles, with reads of new regions. While

@@ -626,6 +626,7 @@ module aeg_rfa (
       .valid_p1(valid_p1),
       .bankset_p1({set_p1, bank_p1}),
       .block_p3(block_p3),
+      .hit_p3(|hit_p3),
       .slot_bar_p3(slot_bar_p3),
       .res_hold_q(rsv_hold),
       .valid_p3(valid_p3),

@@ -12,8 +12,10 @@ module aeg_rfa_rsv (
     input wire valid_p1,
     input wire [9:0] bankset_p1,
 
-    // refusal of a read that does not hold its set's reservation
-    output reg block_p3,
+    // refusal of a read that does not hold its set's reservation, and
+    // whether the read hit, which a slot reservation lets through
+    output wire block_p3,
+    input wire hit_p3,
     // free slots kept for the holder that has waited longest for one
     output wire slot_bar_p3,
 
@@ -59,6 +61,7 @@ module aeg_rfa_rsv (
   reg [RSV_N-1:0] rsv_valid_q;
   reg [RSV_N-1:0] rsv_pend_q;
   reg [RSV_N-1:0] rsv_sweep_q;
+  reg [RSV_N-1:0] rsv_slot_q;
   reg [RSV_N-1:0] rsv_swait_q;
   reg [RSV_N*RSV_N-1:0] swait_older_q;
   reg [KEY_W-1:0] rsv_key_q[0:RSV_N-1];
@@ -66,6 +69,9 @@ module aeg_rfa_rsv (
 
   // table decisions of the previous cycle, applied at the end of this one
   reg [RSV_N-1:0] take_mask_q;
+  reg take_slot_q;
+  reg [RSV_N-1:0] upg_mask_q;
+  reg res_same_q;
   reg take_sweep_q;
   reg [KEY_W-1:0] take_key_q;
   reg [AEG_RQT_W-1:0] take_id_q;
@@ -83,6 +89,7 @@ module aeg_rfa_rsv (
   reg [RSV_N-1:0] rsv_valid;
   reg [RSV_N-1:0] rsv_pend;
   reg [RSV_N-1:0] rsv_sweep;
+  reg [RSV_N-1:0] rsv_slot;
   reg [KEY_W-1:0] rsv_key[0:RSV_N-1];
   reg [AEG_RQT_W-1:0] rsv_id[0:RSV_N-1];
 
@@ -91,12 +98,14 @@ module aeg_rfa_rsv (
       rsv_valid[e] = rsv_valid_q[e];
       rsv_pend[e]  = rsv_pend_q[e];
       rsv_sweep[e] = rsv_sweep_q[e];
+      rsv_slot[e]  = rsv_slot_q[e] && !upg_mask_q[e];
       rsv_key[e]   = rsv_key_q[e];
       rsv_id[e]    = rsv_id_q[e];
       if (take_mask_q[e]) begin
         rsv_valid[e] = 1'b1;
         rsv_pend[e]  = 1'b0;
         rsv_sweep[e] = take_sweep_q;
+        rsv_slot[e]  = take_slot_q;
         rsv_key[e]   = take_key_q;
         rsv_id[e]    = take_id_q;
       end else if (rel_mask_q[e]) begin
@@ -109,6 +118,7 @@ module aeg_rfa_rsv (
         rsv_valid[e] = res_assign_q;
         rsv_pend[e]  = 1'b0;
         rsv_sweep[e] = res_sweep_q;
+        rsv_slot[e]  = res_assign_q && res_same_q && rsv_slot_q[e];
         if (res_assign_q) begin
           rsv_key[e] = res_key_q;
           rsv_id[e]  = res_id_q;
@@ -302,6 +312,11 @@ module aeg_rfa_rsv (
 
   wire swp_rec_p2 = (|swp_rec_hit) || (ins_q && ins_sweep_q && (ins_key_q == bankset_p2));
 
+  // a slot reservation refuses only the reads that miss
+  reg block_all_p3;
+  reg block_miss_p3;
+  assign block_p3 = block_all_p3 || (block_miss_p3 && !hit_p3);
+
   reg held_p3;
   reg [RSV_N-1:0] match_p3;
   reg [RSV_N-1:0] own_oh_p3;
@@ -311,7 +326,8 @@ module aeg_rfa_rsv (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      block_p3 <= 1'b0;
+      block_all_p3 <= 1'b0;
+      block_miss_p3 <= 1'b0;
       held_p3 <= 1'b0;
       match_p3 <= {RSV_N{1'b0}};
       own_oh_p3 <= {RSV_N{1'b0}};
@@ -319,7 +335,8 @@ module aeg_rfa_rsv (
       own_swp_p3 <= 1'b0;
       swp_rec_p3 <= 1'b0;
     end else if (valid_p2) begin
-      block_p3 <= read_p2 && (|(match_p2 & ~own_p2));
+      block_all_p3 <= read_p2 && (|(match_p2 & ~own_p2 & (~rsv_slot | rsv_pend)));
+      block_miss_p3 <= read_p2 && (|(match_p2 & ~own_p2 & rsv_slot & ~rsv_pend));
       held_p3 <= |match_p2;
       match_p3 <= match_p2;
       own_oh_p3 <= read_p2 ? own_p2 : (swp_evict_p2 ? own_swp_p2 : {RSV_N{1'b0}});
@@ -363,8 +380,10 @@ module aeg_rfa_rsv (
   wire rec_p3 = swp_evict_p3 ? swp_rec_p3 : read_rec_p3;
   wire rel_go = valid_p3 && ((own_read_p3 && read_p3 && served_p3) ||
       (own_swp_p3 && swp_evict_p3 && !swp_pinned_p3));
+  // a read short of a way takes a reservation for the set, and a read short
+  // of a slot for its victim one that refuses only misses
   wire want_take = valid_p3 && !held_p3 &&
-      ((read_p3 && retry_pinned_p3) || (swp_evict_p3 && swp_pinned_p3));
+      ((read_p3 && (retry_pinned_p3 || retry_slot_p3)) || (swp_evict_p3 && swp_pinned_p3));
   wire [RSV_N-1:0] rsv_free = ~rsv_valid;
   wire [RSV_N-1:0] take_pick = rsv_free & (~rsv_free + {{(RSV_N - 1) {1'b0}}, 1'b1});
 
@@ -373,7 +392,8 @@ module aeg_rfa_rsv (
   // picks do not hold yet
   wire take = want_take && (|rsv_free) && !any_found_q && !ins_rd_q && !ins_swp_q && !ins2_q;
   wire wait_cond = valid_p3 && !own_p3 &&
-      ((read_p3 && (block_p3 || retry_pinned_p3)) || (swp_evict_p3 && swp_pinned_p3));
+      ((read_p3 && (block_p3 || retry_pinned_p3 || retry_slot_p3)) ||
+      (swp_evict_p3 && swp_pinned_p3));
   wire waiter = wait_cond && !take;
   wire ins = waiter && !rec_p3;
   wire rem_self = valid_p3 && !own_p3 && rec_p3 && (take || (read_p3 && served_p3) ||
@@ -478,7 +498,13 @@ module aeg_rfa_rsv (
   wire [RSV_N-1:0] swait_own = valid_p3 ? own_oh_p3 & ~rel_mask : {RSV_N{1'b0}};
   wire swait_cond = (own_read_p3 && read_p3 && retry_slot_p3) ||
       (own_swp_p3 && swp_evict_p3 && swp_pinned_p3 && slot_none_p3);
-  wire [RSV_N-1:0] swait_new = (swait_own & ~rsv_swait_q) & {RSV_N{swait_cond}};
+  // a take for want of a slot starts the holder's slot wait at once
+  wire take_slot = read_p3 && retry_slot_p3;
+  wire [RSV_N-1:0] swait_new = ((swait_own & ~rsv_swait_q) & {RSV_N{swait_cond}}) |
+      (take_mask & {RSV_N{take_slot}});
+  // a slot holder short of a way turns its reservation into a full one
+  wire [RSV_N-1:0] upg_mask = (valid_p3 && own_read_p3 && read_p3 && retry_pinned_p3) ?
+      own_oh_p3 : {RSV_N{1'b0}};
 
   // decisions are registered here and applied to the table, the records and
   // their compares in the next cycle, which sees them through rsv_valid and
@@ -486,12 +512,14 @@ module aeg_rfa_rsv (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       take_mask_q <= {RSV_N{1'b0}};
+      upg_mask_q <= {RSV_N{1'b0}};
       rel_mask_q <= {RSV_N{1'b0}};
       res_mask_q <= {RSV_N{1'b0}};
       pass_q <= 1'b0;
       res_assign_q <= 1'b0;
     end else begin
       take_mask_q <= take_mask;
+      upg_mask_q <= upg_mask;
       rel_mask_q <= rel_mask;
       res_mask_q <= res_mask;
       pass_q <= pass;
@@ -501,6 +529,8 @@ module aeg_rfa_rsv (
 
   always @(posedge clk) begin
     take_sweep_q <= swp_evict_p3;
+    take_slot_q <= take_slot;
+    res_same_q <= res_same;
     take_key_q <= bankset_p3;
     take_id_q <= id_p3;
     pass_sweep_q <= pass_sweep;
@@ -515,7 +545,9 @@ module aeg_rfa_rsv (
       rsv_valid_q <= {RSV_N{1'b0}};
       rsv_pend_q <= {RSV_N{1'b0}};
       rsv_sweep_q <= {RSV_N{1'b0}};
+      rsv_slot_q <= {RSV_N{1'b0}};
     end else begin
+      rsv_slot_q <= rsv_slot;
       rsv_valid_q <= rsv_valid;
       rsv_pend_q <= rsv_pend;
       rsv_sweep_q <= rsv_sweep;
@@ -536,7 +568,9 @@ module aeg_rfa_rsv (
       swait_older_q <= {(RSV_N * RSV_N) {1'b0}};
     end else begin
       for (e = 0; e < RSV_N; e = e + 1) begin
-        if (take_mask[e] || rel_mask[e] || res_mask[e]) begin
+        if (take_mask[e]) begin
+          rsv_swait_q[e] <= take_slot;
+        end else if (rel_mask[e] || res_mask[e]) begin
           rsv_swait_q[e] <= 1'b0;
         end else if (swait_own[e]) begin
           rsv_swait_q[e] <= swait_cond;

@@ -162,6 +162,7 @@ package rfa_model_pkg;
     logic [9:0] key;
     logic [6:0] id;
     logic swait;
+    logic slot;
     logic [31:0] swait_seq;
   } rsv_t;
 
@@ -206,6 +207,7 @@ package rfa_model_pkg;
   int res_due_max;
   bit res_hold;
   int n_res_hold;
+  int n_slot_take;
 
   // what the last call changed, for the bench's counts
   bit ev_take;
@@ -244,6 +246,7 @@ package rfa_model_pkg;
     res_due_max = 0;
     res_hold = 0;
     n_res_hold = 0;
+    n_slot_take = 0;
   endfunction
 
   function automatic int rsv_find(logic [9:0] key);
@@ -258,11 +261,13 @@ package rfa_model_pkg;
     return i >= 0 && (rsv[i].pend || rsv[i].sweep || rsv[i].id != id);
   endfunction
 
-  // a resolution in the p2 cycle of a read is not seen by that read
-  function automatic bit rsv_refused_at_p2(logic [9:0] key, logic [6:0] id);
+  // a resolution in the p2 cycle of a read is not seen by that read, and a
+  // slot reservation refuses only the reads that miss
+  function automatic bit rsv_refused_at_p2(logic [9:0] key, logic [6:0] id, bit miss);
     foreach (seen_rsv[i])
       if (seen_rsv[i].valid && seen_rsv[i].key == key)
-        return seen_rsv[i].pend || seen_rsv[i].sweep || seen_rsv[i].id != id;
+        return (seen_rsv[i].pend || seen_rsv[i].sweep || seen_rsv[i].id != id) &&
+            (seen_rsv[i].pend || !seen_rsv[i].slot || miss);
     return 0;
   endfunction
 
@@ -365,10 +370,11 @@ package rfa_model_pkg;
     has_rec = rec_find(me) >= 0;
     anyp = pick_any();
     rel = own && (is_swp ? !swp_pinned : served);
-    want_take = !held && (is_swp ? swp_pinned : retry_pinned);
+    // a read short of a way or of a slot for its victim takes a reservation
+    want_take = !held && (is_swp ? swp_pinned : (retry_pinned || retry_slot));
     // a record made in the two cycles before is not yet in the picks
     take = want_take && lowest_free() >= 0 && anyp < 0 && !last_ins && !last_ins2;
-    waiter = !own && !take && (is_swp ? swp_pinned : (refused || retry_pinned));
+    waiter = !own && !take && (is_swp ? swp_pinned : (refused || retry_pinned || retry_slot));
 
     if (rel) begin
       int s;
@@ -392,6 +398,8 @@ package rfa_model_pkg;
       end else rsv[e].pend = 1;
     end else if (own) begin
       bit cond;
+      // a slot holder short of a way holds the set in full from now on
+      if (!is_swp && retry_pinned) rsv[e].slot = 0;
       cond = is_swp ? (swp_pinned && slot_none) : retry_slot;
       if (cond && !rsv[e].swait) begin
         rsv[e].swait = 1;
@@ -407,6 +415,13 @@ package rfa_model_pkg;
       rsv[f].sweep = is_swp;
       rsv[f].key = key;
       rsv[f].id = id;
+      // a take for want of a slot refuses only misses and starts a slot wait
+      if (!is_swp && retry_slot) begin
+        n_slot_take++;
+        rsv[f].slot = 1;
+        rsv[f].swait = 1;
+        rsv[f].swait_seq = swait_count++;
+      end
       cyc_table = 1;
       ev_take = 1;
       ev_key = key;
@@ -460,8 +475,11 @@ package rfa_model_pkg;
           cyc_table = 1;
           if (assign_want) begin
             rec_t w;
+            bit keep_slot;
+            keep_slot = same && rsv[t].slot;
             w = same ? prev2_wq[s] : prev2_wq[anyp];
             rsv[t] = '0;
+            rsv[t].slot = keep_slot;
             rsv[t].valid = 1;
             rsv[t].sweep = w.sweep;
             rsv[t].key = k;

@@ -810,6 +810,65 @@
     check_wait_bound();
   endtask
 
+  // reads of eight regions in each of eight sets by trackers that live 20 to
+  // 40 cycles, whose victims have lines while slots are held for up to 600
+  // cycles, so the four slots are often all busy. a read short of a slot
+  // takes a reservation that refuses misses only, or waits with a record,
+  // and every read must be served within the waiting bound with the records
+  // ahead of it
+  task automatic t_random_slots(int cycles);
+    longint start;
+    wait_init();
+    auto_retire = 1;
+    auto_free = 1;
+    trk_life_min = 20;
+    trk_life_max = 40;
+    slot_life_max = 600;
+    gap_pct = 0;
+    starve_mode = 1;
+    reenter = 1;
+    wait_all = 1;
+    rsv_bound = trk_life_max + 5 * slot_life_max + 2000;
+    waiter_tag = 1000;
+    wait_cycles(2);
+    begin
+      logic [7:0] base;
+      base = 8'(rnd());
+      for (int i = 0; i < 8; i++) starve_keys[i] = {base + 8'(i), 2'(i)};
+    end
+    starve_key_n = 8;
+    for (int i = 0; i < 8; i++) hot_tag[i] = 1 + i;
+    hot_n = 8;
+    hot_pct = 60;
+    waiter_pm = 200;
+    start = cyc;
+    starve_on = 1;
+    wait_cycles(cycles);
+
+    // no new reads, every waiting read is served
+    starve_on = 0;
+    begin
+      longint stop;
+      bit busy;
+      stop = cyc;
+      do begin
+        @(posedge clk);
+        busy = 0;
+        foreach (id_busy[k]) if (id_busy[k]) busy = 1;
+      end while (busy && cyc - stop < 20000);
+      if (busy) fail("starve.drain", "reads still waiting 20000 cycles after the traffic stopped");
+    end
+    reenter = 0;
+    parked.delete();
+    starve_key_n = 0;
+    wait_all = 0;
+    $display("slots all busy in %0d of %0d cycles, %0d reads short of a slot, %0d reservations taken for one",
+             slots_busy_cycles, cyc - start, n_slot_retry, n_slot_take);
+    if (slots_busy_cycles * 4 < cycles) fail("vacuous", "the four slots were busy in less than a quarter of the cycles");
+    if (n_slot_retry == 0) fail("vacuous", "no read was short of a slot");
+    check_wait_bound();
+  endtask
+
   // every read that waited with a record is served within (n + 2)(H + 22),
   // where n records were ahead of it, H = L + 2B + (R + 2)T + 8V and 22 covers
   // a resolution and its wake (Filter entries, Waiting bound), from the
@@ -1213,6 +1272,7 @@
       "rsv_take_order": t_rsv_take_order();
       "random_starve": t_random_starve(30000);
       "starve_resolve": t_starve_resolve(20000);
+      "random_slots": t_random_slots(20000);
       "random": begin
         gap_pct = 25;
         cancel_pct = 5;

@@ -369,6 +369,11 @@ module tb_rfa;
   int starve_key_n;
   // while a resolution is due, fresh reads refused by the other reservations
   bit res_press;
+  // every served read of the starvation traffic is checked against the
+  // waiting bound, with no records ahead when it had none
+  bit wait_all;
+  longint slots_busy_cycles;
+  int n_slot_retry;
   int hot_tag[8];
   int hot_n;
   int hot_pct;
@@ -581,7 +586,7 @@ module tb_rfa;
     h = find_way(r.addr);
     e = (h >= 0) ? filt[b][s][h] : '0;
     tag = $sformatf("seq=%0d type=%0d addr=%h acc=%0d", r.seq, r.typ, r.addr, r.t_acc);
-    refused = is_read(r.typ) && rsv_refused_at_p2(set_key(r.addr), r.id);
+    refused = is_read(r.typ) && rsv_refused_at_p2(set_key(r.addr), r.id, h < 0);
     // a filtered read that hits an Unknown entry while its learning tracker is outstanding
     waiting = is_read(r.typ) && !refused && h >= 0 && r.filter_en && e.st == AEG_RS_UNK &&
         r.learn[h];
@@ -832,6 +837,7 @@ module tb_rfa;
 
   // reservation changes of the model, with holding times and waiting times
   function automatic void rsv_read(op_rec_t r, bit refused, bit pinned, bit slot, bit served);
+    if (slot && !rsv_holds(set_key(r.addr), r.id)) n_slot_retry++;
     rsv_p3(0, r.id, set_key(r.addr), refused, pinned, slot, served, 0, 0);
     rsv_note(r.id, 0);
   endfunction
@@ -899,6 +905,8 @@ module tb_rfa;
       if (w > rec_wait_max) rec_wait_max = w;
       wait_first.delete(int'(r.id));
       wait_ahead.delete(int'(r.id));
+    end else if (wait_all && starve_mode && id_busy[r.id]) begin
+      wait_log.push_back('{cyc - id_since[r.id], 0, la_tag(r.addr)});
     end
     if (starve_mode && id_busy[r.id]) begin
       if (cyc - id_since[r.id] > read_wait_max) begin
@@ -1244,6 +1252,8 @@ module tb_rfa;
       last_acc_set = op[19:10];
       ch_valid[hs_ch] <= 1'b0;
     end
+
+    if (biv_free_mask == 4'b0) slots_busy_cycles++;
 
     // starvation guard and same-set blocks
     for (int c = 0; c < CH_N; c++) begin
@@ -1672,6 +1682,9 @@ module tb_rfa;
     starve_on = 0;
     starve_key_n = 0;
     res_press = 0;
+    wait_all = 0;
+    slots_busy_cycles = 0;
+    n_slot_retry = 0;
     hot_n = 0;
     waiter_pm = 0;
     rsv_bound = 0;
