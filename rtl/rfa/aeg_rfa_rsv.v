@@ -460,22 +460,35 @@ module aeg_rfa_rsv (
       !(res_assign_want && res_p2_clash);
   wire res_assign = res_go && res_assign_want;
 
-  // a resolution that has waited RES_WAIT cycles holds new ops off until it
-  // is made, at most five cycles later once the pipeline has drained
-  wire res_due = |res_pick;
-  reg [WAIT_W-1:0] res_wait_q;
+  // every entry counts the cycles in which its resolution is due and not
+  // made. the hold stays up while any entry has counted RES_WAIT, so
+  // resolutions due together all come in one hold, three cycles apart.
+  wire [RSV_N-1:0] res_due = pend_v | (rsv_free & {RSV_N{any_found_q}});
+  wire [RSV_N-1:0] res_wait_on = res_due & ~(res_go ? res_pick : {RSV_N{1'b0}});
+  reg [WAIT_W-1:0] res_wait_q[0:RSV_N-1];
+  reg [RSV_N-1:0] res_late;
+
+  always @(*) begin
+    for (e = 0; e < RSV_N; e = e + 1) begin
+      res_late[e] = res_wait_on[e] && (res_wait_q[e] >= RES_WAIT - WAIT_ONE);
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      res_wait_q <= {WAIT_W{1'b0}};
+      for (e = 0; e < RSV_N; e = e + 1) begin
+        res_wait_q[e] <= {WAIT_W{1'b0}};
+      end
       res_hold_q <= 1'b0;
     end else begin
-      if (res_go || !res_due) begin
-        res_wait_q <= {WAIT_W{1'b0}};
-      end else if (res_wait_q != RES_WAIT) begin
-        res_wait_q <= res_wait_q + WAIT_ONE;
+      for (e = 0; e < RSV_N; e = e + 1) begin
+        if (!res_wait_on[e]) begin
+          res_wait_q[e] <= {WAIT_W{1'b0}};
+        end else if (res_wait_q[e] != RES_WAIT) begin
+          res_wait_q[e] <= res_wait_q[e] + WAIT_ONE;
+        end
       end
-      res_hold_q <= res_due && !res_go && (res_wait_q >= RES_WAIT - WAIT_ONE);
+      res_hold_q <= |res_late;
     end
   end
 

@@ -8,6 +8,7 @@ module aeg_rfa_sva (
     input logic rfa_init_done,
     input logic [4:0] src_valid,
     input logic [4:0] src_ready,
+    input logic rsv_hold,
     input logic valid_p0,
     input logic [1:0] bank_p0,
     input logic [7:0] set_p0,
@@ -79,21 +80,58 @@ module aeg_rfa_sva (
   a_grant_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (src_ready & ~src_valid) == 5'd0);
 
-  // starvation guard for every source but the first, the sweep has a longer bound
+  // starvation guard for every source but the first, the sweep has a longer
+  // bound. cycles held for a reservation resolution are not counted.
+  logic [4:0] starve_q[SRC_N];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < SRC_N; i++) begin
+        starve_q[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < SRC_N; i++) begin
+        if (!rfa_init_done || !src_valid[i] || src_ready[i]) begin
+          starve_q[i] <= '0;
+        end else if (!rsv_hold && starve_q[i] != '1) begin
+          starve_q[i] <= starve_q[i] + 5'd1;
+        end
+      end
+    end
+  end
+
   genvar s;
   generate
     for (s = 1; s < SRC_SWP; s = s + 1) begin : g_starve
       a_starve :
       assert property (@(posedge clk) disable iff (!rst_n)
-          (rfa_init_done && src_valid[s] && !src_ready[s]) [* AEG_STARVE_LIMIT - 1] |=>
-          !(src_valid[s] && !src_ready[s]));
+          (rfa_init_done && src_valid[s] && !src_ready[s] && !rsv_hold) |->
+          starve_q[s] < AEG_STARVE_LIMIT - 1);
     end
   endgenerate
 
   a_starve_sweep :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (rfa_init_done && src_valid[SRC_SWP] && !src_ready[SRC_SWP]) [* SWEEP_LIMIT - 1] |=>
-      !(src_valid[SRC_SWP] && !src_ready[SRC_SWP]));
+      (rfa_init_done && src_valid[SRC_SWP] && !src_ready[SRC_SWP] && !rsv_hold) |->
+      starve_q[SRC_SWP] < SWEEP_LIMIT - 1);
+
+  // a resolution hold lasts at most 15 cycles, six for the first resolution
+  // and three for each of up to three more
+  localparam HOLD_LIMIT = 15;
+  logic [4:0] hold_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q <= '0;
+    end else if (!rsv_hold) begin
+      hold_q <= '0;
+    end else if (hold_q != '1) begin
+      hold_q <= hold_q + 5'd1;
+    end
+  end
+
+  a_rsv_hold_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) rsv_hold |-> hold_q < HOLD_LIMIT);
 
   // write buffers
   genvar b;
@@ -267,6 +305,7 @@ bind aeg_rfa aeg_rfa_sva u_sva (
     .rfa_init_done(rfa_init_done),
     .src_valid(src_valid),
     .src_ready(src_ready),
+    .rsv_hold(rsv_hold),
     .valid_p0(valid_p0),
     .bank_p0(bank_p0),
     .set_p0(set_p0),

@@ -153,7 +153,7 @@ package rfa_model_pkg;
   localparam int WAIT_N = 112;
   // an overdue resolution holds new ops off (Filter entries, Passing on)
   localparam int RES_WAIT = 16;
-  localparam int RES_BOUND = RES_WAIT + 5;
+  localparam int RES_BOUND = RES_WAIT + 5 + 3 * (RSV_N - 1);
 
   typedef struct packed {
     logic valid;
@@ -200,10 +200,15 @@ package rfa_model_pkg;
   bit cyc_op;
   int unsigned swait_count;
 
-  // cycles a resolution has been due, and the hold of new ops it causes
-  int res_wait;
+  // cycles the resolution of each entry has been due, and the hold of new
+  // ops they cause
+  int res_wait[RSV_N];
   bit res_due;
   int res_due_run;
+  int n_hold_chain;
+  int n_hold_undue;
+  int hold_run;
+  int hold_run_max;
   int res_due_max;
   bit res_hold;
   int n_res_hold;
@@ -240,9 +245,13 @@ package rfa_model_pkg;
     cyc_ins = 0;
     cyc_table = 0;
     swait_count = 0;
-    res_wait = 0;
+    foreach (res_wait[i]) res_wait[i] = 0;
     res_due = 0;
     res_due_run = 0;
+    n_hold_chain = 0;
+    n_hold_undue = 0;
+    hold_run = 0;
+    hold_run_max = 0;
     res_due_max = 0;
     res_hold = 0;
     n_res_hold = 0;
@@ -442,18 +451,19 @@ package rfa_model_pkg;
   // resolution of a pending or free reservation, in cycles without other changes
   function automatic void rsv_tick_end(bit p2_valid, logic [9:0] p2_key, bit p1_valid,
                                        logic [9:0] p1_key);
-    bit due;
+    bit due[RSV_N];
     bit go;
+    int t;
+    bit was_hold;
     go = 0;
-    due = 0;
+    t = -1;
     foreach (before_rsv[i]) begin
-      if (before_rsv[i].valid && before_rsv[i].pend) due = 1;
-      if (!before_rsv[i].valid && pick_any() >= 0) due = 1;
+      due[i] = (before_rsv[i].valid && before_rsv[i].pend) ||
+          (!before_rsv[i].valid && pick_any() >= 0);
     end
     seen_rsv = rsv;
     // a read or an evicting sweep in p3 keeps the resolution off
     if (last_quiet && last_quiet2 && !cyc_op) begin
-      int t;
       int anyp;
       bit pend;
       anyp = pick_any();
@@ -496,16 +506,25 @@ package rfa_model_pkg;
         end
       end
     end
-    // the hold of the next cycle, and how long this resolution has waited
-    res_due = due && !go;
-    res_hold = due && !go && res_wait >= RES_WAIT - 1;
+    // the hold of the next cycle, and how long each resolution has waited
+    was_hold = res_hold;
+    res_due = 0;
+    res_hold = 0;
+    res_due_run = 0;
+    foreach (res_wait[i]) begin
+      if (due[i] && !(go && t == i)) begin
+        res_due = 1;
+        if (res_wait[i] >= RES_WAIT - 1) res_hold = 1;
+        if (res_wait[i] < RES_BOUND + 1) res_wait[i]++;
+      end else res_wait[i] = 0;
+      if (res_wait[i] > res_due_run) res_due_run = res_wait[i];
+    end
+    if (res_due_run > res_due_max) res_due_max = res_due_run;
     if (res_hold) n_res_hold++;
-    if (go || !due) res_wait = 0;
-    else if (res_wait < RES_WAIT) res_wait++;
-    if (due && !go) begin
-      res_due_run++;
-      if (res_due_run > res_due_max) res_due_max = res_due_run;
-    end else res_due_run = 0;
+    hold_run = res_hold ? hold_run + 1 : 0;
+    if (hold_run > hold_run_max) hold_run_max = hold_run;
+    if (was_hold && go && res_hold) n_hold_chain++;
+    if (was_hold && !go && !res_hold) n_hold_undue++;
     last_quiet2 = last_quiet;
     last_rem2 = last_rem;
     last_rem2_rec = last_rem_rec;

@@ -754,12 +754,180 @@
     check_wait_bound();
   endtask
 
+  // hits in sets 142 and 143, one a cycle, keep a read in p3 and the
+  // resolution off until the model holds the pipeline or stop() is called
+  int hit_line;
+  int hit_id;
+
+  function automatic void push_hit();
+    hit_line = hit_line % 63 + 1;
+    hit_id = (hit_id < 70 || hit_id >= 95) ? 70 : hit_id + 1;
+    void'(push(CH_REQ, mk_op(AEG_OP_RD_SHARED, (hit_line % 2) ? A(1, 142, 3, hit_line) : A(1, 143, 1, hit_line),
+                            hit_id)));
+  endfunction
+
+  function automatic int res_wait_max();
+    int m;
+    m = 0;
+    foreach (res_wait[i]) if (res_wait[i] > m) m = res_wait[i];
+    return m;
+  endfunction
+
+  task automatic hold_setup();
+    res_t r;
+    gap_pct = 0;
+    cfg_filter_en <= 1'b0;
+    cfg_way_mask <= 8'h01;
+    wait_cycles(2);
+    do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(1, 142, 3, 0), 61), r);
+    expect_(!r.retry, "set 142 allocated");
+    do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(1, 143, 1, 0), 62), r);
+    expect_(!r.retry, "set 143 allocated");
+    do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(1, 141, 2, 0), 60), r);
+    expect_(!r.retry, "set 141 pinned");
+  endtask
+
+  task automatic hold_cleanup();
+    retire_all();
+    for (int k = 0; k < 4; k++) free_slot(k);
+    settle();
+  endtask
+
+  // a record of a set without a reservation makes a free entry due. hits keep
+  // the resolution off until the hold, and the waiter re-enters just before it
+  // and allocates, so nothing is left to resolve and the hold must end.
+  task automatic hold_ends_undue();
+    res_t r;
+    int s_w;
+    int s_z;
+    int s_re;
+    int undue;
+    int held;
+    int wakes;
+    logic filter_en;
+    filter_en = cfg_filter_en;
+    hold_setup();
+    do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(1, 130, 0, 0), 40), r);
+    do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(2, 130, 0, 0), 50), r);
+    expect_(r.retry && !r.hit, "reader of a pinned set takes a reservation");
+    settle();
+    undue = n_hold_undue;
+    held = n_res_hold;
+    wakes = rsv_wake_cyc.size();
+
+    // a refused read adds a record, so the pinned read behind it takes none
+    s_w = push(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(3, 130, 0, 0), 51));
+    s_z = push(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(2, 141, 2, 0), 64));
+    push_hit();
+    begin
+      longint start;
+      bit retired;
+      start = cyc;
+      retired = 0;
+      while (res_wait_max() < 12 && cyc - start < 200) begin
+        if (chq[CH_REQ].size() < 2) push_hit();
+        if (!retired && res(s_z).done) begin
+          retire_line(A(1, 141, 2, 0));
+          retired = 1;
+        end
+        @(posedge clk);
+      end
+    end
+    s_re = push(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(2, 141, 2, 0), 64));
+    wait_seq(s_re);
+    settle();
+    expect_(res(s_w).retry && !res(s_w).hit, "read of the reserved set refused");
+    expect_(res(s_z).retry && !res(s_z).hit, "read of the pinned set waits");
+    expect_(!res(s_re).retry && res(s_re).way == 0, "waiter allocates during the hold");
+    expect_(n_res_hold > held, "resolution hold raised");
+    expect_(n_hold_undue == undue + 1, "hold ended with nothing left to resolve");
+    expect_(rsv_wake_cyc.size() == wakes, "no resolution made");
+    do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(1, 142, 3, 0), 65), r);
+    expect_(r.hit && !r.retry, "filter takes ops after the hold");
+
+    hold_cleanup();
+    do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(2, 130, 0, 0), 50), r);
+    expect_(!r.retry, "holder served");
+    hold_cleanup();
+    do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(3, 130, 0, 0), 51), r);
+    expect_(!r.retry, "waiter served");
+    hold_cleanup();
+    cfg_filter_en <= filter_en;
+    wait_cycles(2);
+  endtask
+
+  // two holders released one cycle apart behind an older waiter of a set
+  // without a reservation, so both entries are pending and due together.
+  // hits keep them off until the hold, which must last until both are made.
+  task automatic hold_two_due();
+    res_t r;
+    int s[2];
+    int s_w;
+    int chain;
+    int held;
+    int due_max;
+    logic filter_en;
+    filter_en = cfg_filter_en;
+    hold_setup();
+    for (int i = 0; i < 4; i++) begin
+      do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(1, 130 + i, 0, 0), 40 + i), r);
+      do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(2, 130 + i, 0, 0), 50 + i), r);
+      expect_(r.retry && !r.hit, "reader of a pinned set takes a reservation");
+    end
+    do_op(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(3, 141, 2, 0), 66), r);
+    expect_(r.retry && !r.hit, $sformatf("read of set 141 waits without a reservation, retry %0d hit %0d way %0d",
+                                         r.retry, r.hit, r.way));
+    retire_line(A(1, 130, 0, 0));
+    retire_line(A(1, 131, 0, 0));
+    settle();
+    chain = n_hold_chain;
+    held = n_res_hold;
+    due_max = res_due_max;
+    res_due_max = 0;
+
+    s[0] = push(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(2, 130, 0, 0), 50));
+    s[1] = push(CH_REQ, mk_op(AEG_OP_RD_SHARED, A(2, 131, 0, 0), 51));
+    push_hit();
+    push_hit();
+    begin
+      longint start;
+      start = cyc;
+      while (!res_hold && cyc - start < 200) begin
+        if (chq[CH_REQ].size() < 2) push_hit();
+        @(posedge clk);
+      end
+    end
+    settle();
+    expect_(!res(s[0]).retry && !res(s[1]).retry, "both holders served");
+    expect_(res(s[1]).acc == res(s[0]).acc + 1, "holders released one cycle apart");
+    expect_(n_res_hold > held, "resolution hold raised");
+    expect_(n_hold_chain > chain, "hold kept past the first resolution");
+    expect_(res_due_max > RES_WAIT && res_due_max <= RES_BOUND,
+            $sformatf("second resolution waited %0d cycles", res_due_max));
+    $display("two due: longest resolution wait %0d cycles", res_due_max);
+    if (due_max > res_due_max) res_due_max = due_max;
+
+    hold_cleanup();
+    do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(3, 141, 2, 0), 66), r);
+    expect_(!r.retry, "older waiter served");
+    for (int i = 2; i < 4; i++) begin
+      hold_cleanup();
+      do_op(CH_RPL, mk_op(AEG_OP_RD_SHARED, A(2, 130 + i, 0, 0), 50 + i), r);
+      expect_(!r.retry, "holders served");
+    end
+    hold_cleanup();
+    cfg_filter_en <= filter_en;
+    wait_cycles(2);
+  endtask
+
   // six sets of one active way each, kept pinned by hot reads, so that
   // reservations are released and passed while refused reads of the other
   // sets keep making records. every resolution must come within its bound,
   // which the bench checks in every cycle, and every waiter within its own.
   task automatic t_starve_resolve(int cycles);
     wait_init();
+    hold_ends_undue();
+    hold_two_due();
     auto_retire = 1;
     auto_free = 1;
     trk_life_min = 20;
@@ -807,6 +975,7 @@
     if (n_rsv_take == 0) fail("vacuous", "no reservation taken");
     if (n_rsv_assign == 0) fail("vacuous", "no reservation resolved to a waiter");
     if (res_due_max <= RES_WAIT) fail("vacuous", $sformatf("no resolution waited past %0d cycles", RES_WAIT));
+    if (ch_held_max == 0) fail("vacuous", "no channel wait spanned a hold");
     check_wait_bound();
   endtask
 

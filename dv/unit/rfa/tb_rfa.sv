@@ -305,6 +305,10 @@ module tb_rfa;
   logic [66:0] ch_op[CH_N];
   int ch_seq[CH_N];
   longint ch_wait_from[CH_N];
+  // the same waits counted with the held cycles
+  longint ch_wall_from[CH_N];
+  int ch_wall_max;
+  int ch_held_max;
 
   op_rec_t inflight[longint];
   res_t res_log[int];
@@ -885,6 +889,8 @@ module tb_rfa;
     rsv_tick_end(p2_valid, p2_key, p1_valid, p1_key);
     if (res_due_run > RES_BOUND)
       fail("rsv.resolve_bound", $sformatf("a resolution due for %0d cycles, bound %0d", res_due_run, RES_BOUND));
+    if (hold_run > RES_BOUND - RES_WAIT + 1)
+      fail("rsv.hold_bound", $sformatf("pipeline held for %0d cycles, bound %0d", hold_run, RES_BOUND - RES_WAIT + 1));
     if (ev_assign) begin
       n_rsv_assign++;
       rsv_wake_exp = 1;
@@ -1259,11 +1265,16 @@ module tb_rfa;
     for (int c = 0; c < CH_N; c++) begin
       if (ch_valid[c] && !(c == hs_ch)) begin
         if (init_seen && prev_acc_cyc == cyc - 1 && ch_op[c][19:10] == prev_acc_set) n_same_set_block++;
-        if (ch_wait_from[c] < 0 && init_seen) ch_wait_from[c] = cyc;
+        if (ch_wait_from[c] < 0 && init_seen) begin
+          ch_wait_from[c] = cyc;
+          ch_wall_from[c] = cyc;
+        end
         // cycles held for a resolution do not count against the guard
         if (res_hold && ch_wait_from[c] >= 0) ch_wait_from[c]++;
         if (c != CH_MRG && ch_wait_from[c] >= 0) begin
           if (cyc - ch_wait_from[c] > n_starve_max) n_starve_max = int'(cyc - ch_wait_from[c]);
+          if (c != CH_SWP && cyc - ch_wall_from[c] > ch_wall_max) ch_wall_max = int'(cyc - ch_wall_from[c]);
+          if (ch_wait_from[c] - ch_wall_from[c] > ch_held_max) ch_held_max = int'(ch_wait_from[c] - ch_wall_from[c]);
           if (cyc - ch_wait_from[c] > ((c == CH_SWP) ? SWEEP_LIMIT : AEG_STARVE_LIMIT))
             fail("starve", $sformatf("channel %0d waited %0d cycles", c, cyc - ch_wait_from[c] + 1));
         end
@@ -1742,9 +1753,9 @@ module tb_rfa;
     $display("reservations taken=%0d released=%0d release_wakes=%0d refused_reads=%0d learn_waits=%0d longest_hold=%0d longest_read_wait=%0d (tag %0d)",
              n_rsv_take, n_rsv_release, n_rsv_wake, n_refused, n_learn_wait, rsv_hold_max, read_wait_max,
              read_wait_tag);
-    $display("passing passed=%0d assigned=%0d freed=%0d slot_bars=%0d longest_record_wait=%0d most_ahead=%0d longest_resolution_wait=%0d held_cycles=%0d",
+    $display("passing passed=%0d assigned=%0d freed=%0d slot_bars=%0d longest_record_wait=%0d most_ahead=%0d longest_resolution_wait=%0d held_cycles=%0d longest_held_run=%0d holds_past_a_resolution=%0d holds_ended_undue=%0d longest_channel_wait_with_holds=%0d most_held_in_a_wait=%0d",
              n_rsv_pass, n_rsv_assign, n_rsv_free, n_slot_bar, rec_wait_max, wait_ahead_max, res_due_max,
-             n_res_hold);
+             n_res_hold, hold_run_max, n_hold_chain, n_hold_undue, ch_wall_max, ch_held_max);
     if (errors == 0) $display("PASS %s seed=%0d results=%0d rows=%0d", test_name, seed, n_res, n_rows_checked);
     else begin
       foreach (err_kind[k]) $display("  %s: %0d", k, err_kind[k]);
