@@ -10,7 +10,9 @@ late line search of the home and the requester's line check were reviewed
 the same way after they were added (CR-1 to CR-3). So were the passing of set
 reservations to the oldest waiter, the home's early memory read, the filter
 arbiter and write-buffer changes, the link's registered local room, the snoop
-responder's early tracker pick and the requester's registered picks (CR-4). Every fix below is part of the
+responder's early tracker pick and the requester's registered picks (CR-4).
+The resolution hold and its bounds were reviewed again after the reservation
+decisions were registered (CR-5, CR-6 and CR-8). Every fix below is part of the
 specification. The last column names the test or model run that covers the
 case, or says plainly that none does yet.
 
@@ -284,6 +286,55 @@ Tests are named as bench/test (``make test`` runs them, list in
      - ordering rule broken, no bound miss shown
      - A take waits in the cycle after a record insert, and an insert holds off the resolution for a cycle, so the picks always hold every record. Checker assertion ``a_rsv_take_first``.
      - rfa/rsv_take_order (the second route). The first route is covered by the assertion only, and the random tests never reach the case.
+   * - CR-5
+     - Four reservations are held and an older waiter of a set without a
+       reservation exists. Two holders are released one cycle apart and
+       both entries are left pending, so two resolutions are due together.
+       A single count of due cycles restarted at the first resolution, so
+       the hold dropped and the second waited for a fresh count of 16. Even
+       with the hold kept, each resolution is a change and needs two quiet
+       decisions after it, so the second comes at least 23 cycles after it
+       became due. The stated bound of 21 cycles, the 22 cycles per
+       hand-over in the waiting bound and "one per cycle" were wrong.
+     - bound miss
+     - Each reservation counts its own due cycles, and the hold stays up
+       while any due resolution has counted 16. A resolution with k made
+       ahead of it comes within 21 + 3k cycles, so within 30, and the
+       waiting bound uses (n + 2)(H + 31) and 113 (H + 31). Resolutions are
+       stated to be at least three cycles apart. The model and the bench
+       checks use 30 cycles and a hold of at most 15.
+     - rfa/starve_resolve seeds 1 to 6 (the directed case of two due
+       reservations, and the random part, where the longest resolution
+       wait is 23 to 27 cycles). With the former single count the test
+       fails on seeds 1 to 6, first in the directed case.
+   * - CR-6
+     - A read of a pinned set takes no reservation because a record was
+       made in the cycle before, so a free reservation is due for its
+       record. The hold rises, and the read re-enters just before it and
+       allocates, which removes the record. The text kept the hold until
+       the resolution was made, which never comes, so the filter would stop.
+     - deadlock (in the specification only)
+     - None needed in the design, which already ended the hold when nothing
+       was due. The specification now ends the hold when no overdue
+       resolution is still due, and the count restarts.
+     - rfa/starve_resolve (directed case of a waiter that allocates during
+       the hold). A bench model that keeps the hold until a resolution
+       fails it.
+   * - CR-8
+     - The arbiter bounds leave out the cycles of a resolution hold, but T
+       still gave the wait for ``rqt_rpl`` as 17 cycles for each read ahead,
+       so a hold within that wait made T, and through it H, too small.
+     - minor (stated bound wrong)
+     - T includes the held cycles that fall in the wait. The arbiter text
+       says that a wait lasts its counted cycles plus the held ones. The
+       starvation assertions of the filter checker counted held cycles too
+       and fired in rfa/random_slots seed 2 once a hold could last past one
+       resolution. They now leave held cycles out, as the arbiter checker
+       already did.
+     - The bench measures T in cycles, held ones included, and checks the
+       arbiter bounds without them. rfa/starve_resolve requires a channel
+       wait that spans held cycles (up to 12 in seeds 1 to 6), and
+       rfa/random_slots seed 2 runs the assertions through such waits.
 
 Cases of the CR-4 review that held: a waiter that retires, is reset or is
 replayed while it holds a record; a reservation passed to a waiter whose own

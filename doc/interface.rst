@@ -794,21 +794,30 @@ when that record was removed in one of the two cycles before, the
 reservation is left pending. The pass sees the records and reservations as
 they stood three cycles before the release.
 
-A resolution is due while a reservation is pending, and while one is free
-and a record of a set without a reservation exists as the pass would see it.
-It is made in the first cycle in which neither of the two cycles before
+The resolution of a reservation is due while the reservation is pending,
+and while it is free and a record of a set without a reservation exists as
+the pass would see it. A resolution is made in the first cycle in which neither of the two cycles before
 changed a record or a reservation, the op in P3 is not a read or a way or
 flush sweep, and neither the op in P2 nor the op in P1 is of the set that
 the resolution would name. It passes to the older of the oldest record of its own set and
 the oldest record of a set without a reservation, and in the second case it
 then holds that record's set. A pending reservation with neither is freed.
-Pending reservations are resolved first, the lowest one first, one per
-cycle.
+Pending reservations are resolved first, the lowest one first. A
+resolution changes a reservation, so two resolutions are at least three
+cycles apart.
 
-A resolution that has been due for 16 cycles without being made holds the
-filter: no op channel is ready until the resolution is made. The pipeline
-then empties, so the resolution comes at most five cycles later, and every
-resolution is made within 21 cycles of the first cycle in which it was due.
+Each reservation counts the cycles in which its resolution is due and not
+made. The count restarts when the resolution is made or is no longer due.
+While the resolution of any reservation has been due for 16 cycles, it holds
+the filter and no op channel is ready. The hold ends when no such resolution
+is still due, either because it was made or because nothing is left to
+resolve, as when the waiter of a set without a reservation hits or
+allocates. Once the hold rises the pipeline empties, so the first resolution
+comes at most five cycles later and each further one three cycles after the
+one before. A resolution with k resolutions made ahead of it is therefore
+made within 21 + 3k cycles of the first cycle in which it was due. At most
+three are made ahead of it, so every resolution is made within 30 cycles,
+and a hold lasts at most 15 cycles.
 
 A release, a pass and a resolution pulse ``rfa_rsv_wake_*`` in the next
 cycle with the set of the reservation and, when a read tracker now holds it,
@@ -849,8 +858,12 @@ bound uses the figures below.
    * - T
      - Longest time from a result with Retry or park to the next lookup of
        that read. With no wake event the requester re-enters the read within
-       256 cycles, plus the wait for ``rqt_rpl``, which is at most 17 cycles
-       for each read that re-enters ahead of it.
+       256 cycles, plus the wait for ``rqt_rpl``. That wait is at most 17
+       cycles for each read that re-enters ahead of it, counted without the
+       cycles of a resolution hold (Passing on), and T includes the held
+       cycles that fall in it. Two holds are separated by at least one
+       counted cycle, so a wait of c counted cycles lasts at most
+       c + 15 (c + 1) cycles.
    * - V
      - Longest interval between two visits of a set that a sweep must
        revisit
@@ -864,13 +877,13 @@ presence bits per visit. A holder that hits an Unknown entry waits for the
 tracker whose lookup found it, which has looked up already.
 
 A waiter with n records ahead of it when its record was made is served
-within (n + 2)(H + 22). Every reservation that is passed on or resolved
+within (n + 2)(H + 31). Every reservation that is passed on or resolved
 while it waits goes to an older record or to it, each record ahead and each
 holder of its set when it arrived keeps a reservation for at most H, and no
 read takes a reservation while it waits in a set without one. A reservation
-that is released without a pass is resolved within 21 cycles and wakes its
+that is released without a pass is resolved within 30 cycles and wakes its
 new holder one cycle later (Passing on). Because there are at most 111
-records ahead, a read of a pinned set is served within 113 (H + 22). A read
+records ahead, a read of a pinned set is served within 113 (H + 31). A read
 that waits only for a slot holds a slot reservation or waits with a record,
 so the same bound covers it.
 
@@ -1255,9 +1268,11 @@ Op sources in falling priority: initialization (internal), ``rqt_mrg``,
 than the highest and ``biv_swp`` is granted within 16 cycles. ``biv_swp`` is
 granted only in a cycle in which no op of the other channels can be taken,
 until it has waited 12 cycles, and a waiting sweep op is granted within 24
-cycles. Cycles in which a reservation resolution holds the filter (Filter
-entries, Passing on) are not counted in these bounds. While foreground ops keep the pipeline busy a sweep therefore takes
-about one op in 14. ``rqt_cancel_p1`` kills the op in P1 when it came from
+cycles. While foreground ops keep the pipeline busy a sweep therefore takes
+about one op in 14. Cycles in which a reservation resolution holds the
+filter (Filter entries, Passing on) are not counted in these bounds, so a
+wait lasts its counted cycles plus the held cycles that fall in it.
+``rqt_cancel_p1`` kills the op in P1 when it came from
 ``rqt_req_op``, and the op then has no effect and no result.
 
 Pipeline timing

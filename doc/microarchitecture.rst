@@ -308,12 +308,18 @@ P3, so the resolution gate takes a decoded type instead of their decisions
 and runs beside them. The P1 term of its set check keeps the new holder's
 first op out of P3 until the picks include the resolution.
 
-A resolution that stays due counts its cycles. After 16 it raises a
-registered hold that drops the arbiter's enable, so no channel is ready, and
-the hold ends when the resolution is made. The pipeline empties within three
-cycles and the two decisions before the resolution must be quiet, which
-bounds the hold at five cycles. The arbiter's starvation counters stand
-still while enable is low.
+Every entry counts the cycles in which its resolution is due and not made,
+in a counter that stops at 16 and clears when the entry is resolved or is no
+longer due. A registered hold drops the arbiter's enable, so no channel is
+ready, while any entry that is still due has counted 16. The pipeline
+empties within three cycles and the two decisions before a resolution must
+be quiet, so the first resolution comes at most five cycles after the hold
+rises and each further one three cycles later. Entries that became due
+together are therefore resolved in one hold, which lasts at most 15 cycles
+with four entries. When the waiter whose record made a free entry due hits
+or allocates during the hold, the picks lose its record and the entry is no
+longer due, so the hold ends without a resolution. The arbiter's starvation
+counters stand still while enable is low.
 
 The wake of a release, pass or resolution is registered and pulses
 ``rfa_rsv_wake_*`` in the result cycle of the op that released it, or in the
@@ -403,10 +409,14 @@ registered state and adds one gate to the free-slot input of P3.
      - slot reservations
      - -0.5
      - -33.9
+   * - 15
+     - a resolution counter for every entry
+     - -57.1
+     - -61.9
 
 ``aeg_biv`` was not changed in these rounds, so its spread from -131.5 ps to
-78.2 ps is the spread of the synthesis runs themselves. Rounds 7 to 14 ran
-with seed 0 only, and rounds 10 to 14 differ by a few lines each, so most of
+78.2 ps is the spread of the synthesis runs themselves. Rounds 7 to 15 ran
+with seed 0 only, and rounds 10 to 15 differ by a few lines each, so most of
 the swing between them is the spread of the runs. Up to round 8 the worst
 path of ``aeg_rfa`` was in ``aeg_rfa_rsv`` and began at a register that
 fans out to every record, behind the unbuffered fan-out that the synthesis
@@ -417,7 +427,10 @@ macro address. In rounds 11 to 13 it begins at a registered take
 (``take_mask_q``), whose load fell from 118 to 22 in round 12, and runs
 through the table view and the release, pass and resolution logic into the
 removal record. In round 14 it runs from the P2 op through the grant into
-the macro address, outside the reservation logic.
+the macro address, outside the reservation logic. In round 15 it runs from
+a slot-wait bit through the slot bar and the replacement logic into the
+last-write registers (``last_wr_up_q``), and the resolution counters are not
+on it.
 
 .. list-table:: Reservation events (``aeg_rfa_rsv``)
    :header-rows: 1

@@ -130,9 +130,11 @@ free slots that the bench showed in P3. The model then applies the op.
        made in its P2 cycle, and a slot reservation refuses misses only. Free slots kept for a waiting holder count as
        not free for every other op
    * - Resolution bound
-     - In every cycle, no resolution has been due for more than 21 cycles.
-       The model counts the cycles in which a resolution is due and not
-       made, and predicts the hold after 16 of them
+     - In every cycle, no resolution has been due for more than 30 cycles
+       and no hold has lasted more than 15. The model counts, for every
+       reservation, the cycles in which its resolution is due and not made,
+       and predicts the hold while a reservation that is still due has
+       counted 16
    * - Learning wait
      - A read in filtered mode that hits an Unknown entry whose way is in the
        learn mask gets Retry, no hit and no victim, changes nothing and takes
@@ -258,7 +260,8 @@ Tests
        and the figures that the bench gave the design: L the longest tracker
        life, B the longest slot life, T the longest time from a wait to the
        next acceptance of the read, and V the longest interval between sweep
-       visits, plus 22 cycles for a resolution and its wake. The figures,
+       visits, plus 31 cycles for a resolution and its wake. T is measured
+       in cycles, held ones included. The figures,
        the wait closest to its bound, the longest hold and wait, the longest
        wait of a resolution and the number of held cycles are printed. Seeds
        1 to 25 run
@@ -271,14 +274,27 @@ Tests
        had none. The slots must be all busy in at least a quarter of the
        cycles and some read must be short of a slot. Seeds 1 to 3 run
    * - ``starve_resolve``
-     - Eight sets with one active way each, kept pinned by hot reads of
+     - Two directed cases come first, in broadcast mode with one active
+       way, while hits in two other sets keep a read in P3 in every cycle
+       and so keep the resolution off until the hold. In the first, a read
+       of a pinned set takes no reservation because a refused read made a
+       record in the cycle before, so a free reservation is due for its
+       record. The read re-enters just before the hold and allocates, the
+       hold must end with no resolution, and the next op must be taken. In
+       the second, two holders are released one cycle apart behind an older
+       waiter of a set without a reservation, so both reservations are
+       pending together. The hold must last past the first resolution, and
+       the second must be made within 30 cycles of becoming due. Then eight
+       sets with one active way each are kept pinned by hot reads of
        trackers that live 20 to 120 cycles, with reads of new regions. While
        the model has a resolution due, the bench adds reads from free
        trackers to the other reserved sets, each refused and recorded, so
        the records change in nearly every cycle. A resolution must wait past
-       16 cycles at least once, and every wait must keep its bound. Seeds 1,
-       2 and 4 to 6 run. Seed 3 never keeps a resolution waiting past 16
-       cycles and fails that check, so it is not in the list
+       16 cycles at least once, some channel must wait through held cycles,
+       and every wait must keep its bound. The longest resolution wait, the
+       longest hold, the holds kept past a resolution or ended without one,
+       and the most held cycles in one channel wait are printed. Seeds 1 to
+       6 run
 
 Home serializer bench
 ---------------------
