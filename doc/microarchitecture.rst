@@ -365,16 +365,24 @@ take is refused when a record was added by either of the two decisions
 before, because that record may belong to a set without a reservation and
 is not yet in the picks. The read or sweep becomes a waiter instead. A
 resolution runs only after two decisions without record or reservation
-changes and when the op in P3 changes neither, so its picks are exact. The
-P1 term of its set check keeps the new holder's first op out of P3 until the
-picks include the resolution.
+changes, so its picks are exact, and only in a cycle whose P3 op is not a
+read or an evicting sweep. Those are the only ops that decide anything in
+P3, so the resolution gate takes a decoded type instead of their decisions
+and runs beside them. The P1 term of its set check keeps the new holder's
+first op out of P3 until the picks include the resolution.
 
-A resolution that stays due counts its cycles. After 16 it raises a
-registered hold that drops the arbiter's enable, so no channel is ready, and
-the hold ends when the resolution is made. The pipeline empties within three
-cycles and the two decisions before the resolution must be quiet, which
-bounds the hold at five cycles. The arbiter's starvation counters stand
-still while enable is low.
+Every entry counts the cycles in which its resolution is due and not made,
+in a counter that stops at 16 and clears when the entry is resolved or is no
+longer due. A registered hold drops the arbiter's enable, so no channel is
+ready, while any entry that is still due has counted 16. The pipeline
+empties within three cycles and the two decisions before a resolution must
+be quiet, so the first resolution comes at most five cycles after the hold
+rises and each further one three cycles later. Entries that became due
+together are therefore resolved in one hold, which lasts at most 15 cycles
+with four entries. When the waiter whose record made a free entry due hits
+or allocates during the hold, the picks lose its record and the entry is no
+longer due, so the hold ends without a resolution. The arbiter's starvation
+counters stand still while enable is low.
 
 The wake of a release, pass or resolution is registered and pulses
 ``rfa_rsv_wake_*`` in the result cycle of the op that released it, or in the
@@ -385,6 +393,14 @@ the pulse and wakes that tracker alone, so the waiters of a busy set do not
 all re-enter at each pass. In ``random_starve`` seed 1, with 94 records at
 the longest, the longest wait of a read was 11,219 cycles when a pass woke
 every parked read of the set and 9,190 cycles with the tracker named.
+
+A read short of a slot for its victim takes a slot reservation, marked by a
+bit of its entry. The P2 compare registers two refusals, one for every
+other read and one for the reads of a slot reservation, and P3 lets the
+second through when the read hits, from the registered hit of the row, so
+hits in the set go on while the holder waits. A take for want of a slot
+sets the holder's slot-wait bit at once, and a Retry for want of a way turns
+the entry into a full reservation through the registered decision.
 
 The slot-wait bits are ordered by a four by four age matrix. While any is
 set, the free slots seen by the replacement logic are forced to zero for
@@ -436,19 +452,48 @@ registered state and adds one gate to the free-slot input of P3.
      - -51.3
      - -69.6
    * - 10
-     - insert compare taken from P2
+     - insert compare taken from P2, in a version that missed a resolution
+       in the insert's P2 cycle
      - -22.1
      - 45.6
+   * - 11
+     - the same with that case covered
+     - -147.8
+     - 11.0
+   * - 12
+     - separate registers for the decisions that reach every record
+     - -65.2
+     - 20.1
+   * - 13
+     - resolution gated by the type of the P3 op instead of its decisions
+     - 3.4
+     - 3.2
+   * - 14
+     - slot reservations
+     - -0.5
+     - -33.9
+   * - 15
+     - a resolution counter for every entry
+     - -57.1
+     - -61.9
 
 ``aeg_biv`` was not changed in these rounds, so its spread from -131.5 ps to
-78.2 ps is the spread of the synthesis runs themselves. Rounds 7 to 10 ran
-with seed 0 only. Up to round 8 the worst path of ``aeg_rfa`` was in
-``aeg_rfa_rsv`` and began at a register that fans out to every record,
-behind the unbuffered fan-out that the synthesis figure charges. In round 7
-it ran from the reservation valid bits through the take, the pass and the
-resolution into the tracker ids of the table. In round 10 it runs from the
-write-buffer state through the grant into the macro address, outside the
-reservation logic.
+78.2 ps is the spread of the synthesis runs themselves. Rounds 7 to 15 ran
+with seed 0 only, and rounds 10 to 15 differ by a few lines each, so most of
+the swing between them is the spread of the runs. Up to round 8 the worst
+path of ``aeg_rfa`` was in ``aeg_rfa_rsv`` and began at a register that
+fans out to every record, behind the unbuffered fan-out that the synthesis
+figure charges. In round 7 it ran from the reservation valid bits through
+the take, the pass and the resolution into the tracker ids of the table. In
+round 10 it ran from the write-buffer state through the grant into the
+macro address. In rounds 11 to 13 it begins at a registered take
+(``take_mask_q``), whose load fell from 118 to 22 in round 12, and runs
+through the table view and the release, pass and resolution logic into the
+removal record. In round 14 it runs from the P2 op through the grant into
+the macro address, outside the reservation logic. In round 15 it runs from
+a slot-wait bit through the slot bar and the replacement logic into the
+last-write registers (``last_wr_up_q``), and the resolution counters are not
+on it.
 
 .. list-table:: Reservation events (``aeg_rfa_rsv``)
    :header-rows: 1
@@ -486,7 +531,8 @@ hit, no allocation and no reservation.
 
    * - Condition
      - Outcome
-   * - Set reserved for another holder, or its reservation pending
+   * - Set reserved for another holder, or its reservation pending, except a
+       hit in a set held by a slot reservation
      - Retry, waiter recorded
    * - Region held by a back-invalidation slot
      - park
@@ -496,8 +542,8 @@ hit, no allocation and no reservation.
      - hit, presence bit set
    * - Miss with no candidate way, or a victim with lines and no free slot
        (the slots kept for a waiting holder count as not free)
-     - Retry. With no candidate way left, a reservation is taken or a waiter
-       recorded
+     - Retry. A reservation is taken, a slot reservation when a way was
+       left, or a waiter recorded
    * - Miss
      - allocation
 

@@ -153,7 +153,7 @@ package rfa_model_pkg;
   localparam int WAIT_N = 112;
   // an overdue resolution holds new ops off (Filter entries, Passing on)
   localparam int RES_WAIT = 16;
-  localparam int RES_BOUND = RES_WAIT + 5;
+  localparam int RES_BOUND = RES_WAIT + 5 + 3 * (RSV_N - 1);
 
   typedef struct packed {
     logic valid;
@@ -162,6 +162,7 @@ package rfa_model_pkg;
     logic [9:0] key;
     logic [6:0] id;
     logic swait;
+    logic slot;
     logic [31:0] swait_seq;
   } rsv_t;
 
@@ -196,15 +197,22 @@ package rfa_model_pkg;
   rec_t cyc_rem_rec;
   bit cyc_ins;
   bit cyc_table;
+  bit cyc_op;
   int unsigned swait_count;
 
-  // cycles a resolution has been due, and the hold of new ops it causes
-  int res_wait;
+  // cycles the resolution of each entry has been due, and the hold of new
+  // ops they cause
+  int res_wait[RSV_N];
   bit res_due;
   int res_due_run;
+  int n_hold_chain;
+  int n_hold_undue;
+  int hold_run;
+  int hold_run_max;
   int res_due_max;
   bit res_hold;
   int n_res_hold;
+  int n_slot_take;
 
   // what the last call changed, for the bench's counts
   bit ev_take;
@@ -237,12 +245,17 @@ package rfa_model_pkg;
     cyc_ins = 0;
     cyc_table = 0;
     swait_count = 0;
-    res_wait = 0;
+    foreach (res_wait[i]) res_wait[i] = 0;
     res_due = 0;
     res_due_run = 0;
+    n_hold_chain = 0;
+    n_hold_undue = 0;
+    hold_run = 0;
+    hold_run_max = 0;
     res_due_max = 0;
     res_hold = 0;
     n_res_hold = 0;
+    n_slot_take = 0;
   endfunction
 
   function automatic int rsv_find(logic [9:0] key);
@@ -257,11 +270,13 @@ package rfa_model_pkg;
     return i >= 0 && (rsv[i].pend || rsv[i].sweep || rsv[i].id != id);
   endfunction
 
-  // a resolution in the p2 cycle of a read is not seen by that read
-  function automatic bit rsv_refused_at_p2(logic [9:0] key, logic [6:0] id);
+  // a resolution in the p2 cycle of a read is not seen by that read, and a
+  // slot reservation refuses only the reads that miss
+  function automatic bit rsv_refused_at_p2(logic [9:0] key, logic [6:0] id, bit miss);
     foreach (seen_rsv[i])
       if (seen_rsv[i].valid && seen_rsv[i].key == key)
-        return seen_rsv[i].pend || seen_rsv[i].sweep || seen_rsv[i].id != id;
+        return (seen_rsv[i].pend || seen_rsv[i].sweep || seen_rsv[i].id != id) &&
+            (seen_rsv[i].pend || !seen_rsv[i].slot || miss);
     return 0;
   endfunction
 
@@ -331,6 +346,7 @@ package rfa_model_pkg;
     cyc_rem = 0;
     cyc_ins = 0;
     cyc_table = 0;
+    cyc_op = 0;
     ev_take = 0;
     ev_release = 0;
     ev_pass = 0;
@@ -353,6 +369,7 @@ package rfa_model_pkg;
     bit take;
     bit waiter;
     rec_t me;
+    cyc_op = 1;
     me.sweep = is_swp;
     me.id = is_swp ? 7'd0 : id;
     me.key = key;
@@ -362,10 +379,11 @@ package rfa_model_pkg;
     has_rec = rec_find(me) >= 0;
     anyp = pick_any();
     rel = own && (is_swp ? !swp_pinned : served);
-    want_take = !held && (is_swp ? swp_pinned : retry_pinned);
+    // a read short of a way or of a slot for its victim takes a reservation
+    want_take = !held && (is_swp ? swp_pinned : (retry_pinned || retry_slot));
     // a record made in the two cycles before is not yet in the picks
     take = want_take && lowest_free() >= 0 && anyp < 0 && !last_ins && !last_ins2;
-    waiter = !own && !take && (is_swp ? swp_pinned : (refused || retry_pinned));
+    waiter = !own && !take && (is_swp ? swp_pinned : (refused || retry_pinned || retry_slot));
 
     if (rel) begin
       int s;
@@ -389,6 +407,8 @@ package rfa_model_pkg;
       end else rsv[e].pend = 1;
     end else if (own) begin
       bit cond;
+      // a slot holder short of a way holds the set in full from now on
+      if (!is_swp && retry_pinned) rsv[e].slot = 0;
       cond = is_swp ? (swp_pinned && slot_none) : retry_slot;
       if (cond && !rsv[e].swait) begin
         rsv[e].swait = 1;
@@ -404,6 +424,13 @@ package rfa_model_pkg;
       rsv[f].sweep = is_swp;
       rsv[f].key = key;
       rsv[f].id = id;
+      // a take for want of a slot refuses only misses and starts a slot wait
+      if (!is_swp && retry_slot) begin
+        n_slot_take++;
+        rsv[f].slot = 1;
+        rsv[f].swait = 1;
+        rsv[f].swait_seq = swait_count++;
+      end
       cyc_table = 1;
       ev_take = 1;
       ev_key = key;
@@ -424,17 +451,19 @@ package rfa_model_pkg;
   // resolution of a pending or free reservation, in cycles without other changes
   function automatic void rsv_tick_end(bit p2_valid, logic [9:0] p2_key, bit p1_valid,
                                        logic [9:0] p1_key);
-    bit due;
+    bit due[RSV_N];
     bit go;
+    int t;
+    bit was_hold;
     go = 0;
-    due = 0;
+    t = -1;
     foreach (before_rsv[i]) begin
-      if (before_rsv[i].valid && before_rsv[i].pend) due = 1;
-      if (!before_rsv[i].valid && pick_any() >= 0) due = 1;
+      due[i] = (before_rsv[i].valid && before_rsv[i].pend) ||
+          (!before_rsv[i].valid && pick_any() >= 0);
     end
     seen_rsv = rsv;
-    if (last_quiet && last_quiet2 && !cyc_rem && !cyc_ins && !cyc_table) begin
-      int t;
+    // a read or an evicting sweep in p3 keeps the resolution off
+    if (last_quiet && last_quiet2 && !cyc_op) begin
       int anyp;
       bit pend;
       anyp = pick_any();
@@ -456,8 +485,11 @@ package rfa_model_pkg;
           cyc_table = 1;
           if (assign_want) begin
             rec_t w;
+            bit keep_slot;
+            keep_slot = same && rsv[t].slot;
             w = same ? prev2_wq[s] : prev2_wq[anyp];
             rsv[t] = '0;
+            rsv[t].slot = keep_slot;
             rsv[t].valid = 1;
             rsv[t].sweep = w.sweep;
             rsv[t].key = k;
@@ -474,16 +506,25 @@ package rfa_model_pkg;
         end
       end
     end
-    // the hold of the next cycle, and how long this resolution has waited
-    res_due = due && !go;
-    res_hold = due && !go && res_wait >= RES_WAIT - 1;
+    // the hold of the next cycle, and how long each resolution has waited
+    was_hold = res_hold;
+    res_due = 0;
+    res_hold = 0;
+    res_due_run = 0;
+    foreach (res_wait[i]) begin
+      if (due[i] && !(go && t == i)) begin
+        res_due = 1;
+        if (res_wait[i] >= RES_WAIT - 1) res_hold = 1;
+        if (res_wait[i] < RES_BOUND + 1) res_wait[i]++;
+      end else res_wait[i] = 0;
+      if (res_wait[i] > res_due_run) res_due_run = res_wait[i];
+    end
+    if (res_due_run > res_due_max) res_due_max = res_due_run;
     if (res_hold) n_res_hold++;
-    if (go || !due) res_wait = 0;
-    else if (res_wait < RES_WAIT) res_wait++;
-    if (due && !go) begin
-      res_due_run++;
-      if (res_due_run > res_due_max) res_due_max = res_due_run;
-    end else res_due_run = 0;
+    hold_run = res_hold ? hold_run + 1 : 0;
+    if (hold_run > hold_run_max) hold_run_max = hold_run;
+    if (was_hold && go && res_hold) n_hold_chain++;
+    if (was_hold && !go && !res_hold) n_hold_undue++;
     last_quiet2 = last_quiet;
     last_rem2 = last_rem;
     last_rem2_rec = last_rem_rec;

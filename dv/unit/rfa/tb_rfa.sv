@@ -305,6 +305,10 @@ module tb_rfa;
   logic [66:0] ch_op[CH_N];
   int ch_seq[CH_N];
   longint ch_wait_from[CH_N];
+  // the same waits counted with the held cycles
+  longint ch_wall_from[CH_N];
+  int ch_wall_max;
+  int ch_held_max;
 
   op_rec_t inflight[longint];
   res_t res_log[int];
@@ -369,6 +373,11 @@ module tb_rfa;
   int starve_key_n;
   // while a resolution is due, fresh reads refused by the other reservations
   bit res_press;
+  // every served read of the starvation traffic is checked against the
+  // waiting bound, with no records ahead when it had none
+  bit wait_all;
+  longint slots_busy_cycles;
+  int n_slot_retry;
   int hot_tag[8];
   int hot_n;
   int hot_pct;
@@ -581,7 +590,7 @@ module tb_rfa;
     h = find_way(r.addr);
     e = (h >= 0) ? filt[b][s][h] : '0;
     tag = $sformatf("seq=%0d type=%0d addr=%h acc=%0d", r.seq, r.typ, r.addr, r.t_acc);
-    refused = is_read(r.typ) && rsv_refused_at_p2(set_key(r.addr), r.id);
+    refused = is_read(r.typ) && rsv_refused_at_p2(set_key(r.addr), r.id, h < 0);
     // a filtered read that hits an Unknown entry while its learning tracker is outstanding
     waiting = is_read(r.typ) && !refused && h >= 0 && r.filter_en && e.st == AEG_RS_UNK &&
         r.learn[h];
@@ -832,6 +841,7 @@ module tb_rfa;
 
   // reservation changes of the model, with holding times and waiting times
   function automatic void rsv_read(op_rec_t r, bit refused, bit pinned, bit slot, bit served);
+    if (slot && !rsv_holds(set_key(r.addr), r.id)) n_slot_retry++;
     rsv_p3(0, r.id, set_key(r.addr), refused, pinned, slot, served, 0, 0);
     rsv_note(r.id, 0);
   endfunction
@@ -879,6 +889,8 @@ module tb_rfa;
     rsv_tick_end(p2_valid, p2_key, p1_valid, p1_key);
     if (res_due_run > RES_BOUND)
       fail("rsv.resolve_bound", $sformatf("a resolution due for %0d cycles, bound %0d", res_due_run, RES_BOUND));
+    if (hold_run > RES_BOUND - RES_WAIT + 1)
+      fail("rsv.hold_bound", $sformatf("pipeline held for %0d cycles, bound %0d", hold_run, RES_BOUND - RES_WAIT + 1));
     if (ev_assign) begin
       n_rsv_assign++;
       rsv_wake_exp = 1;
@@ -899,6 +911,8 @@ module tb_rfa;
       if (w > rec_wait_max) rec_wait_max = w;
       wait_first.delete(int'(r.id));
       wait_ahead.delete(int'(r.id));
+    end else if (wait_all && starve_mode && id_busy[r.id]) begin
+      wait_log.push_back('{cyc - id_since[r.id], 0, la_tag(r.addr)});
     end
     if (starve_mode && id_busy[r.id]) begin
       if (cyc - id_since[r.id] > read_wait_max) begin
@@ -1245,15 +1259,22 @@ module tb_rfa;
       ch_valid[hs_ch] <= 1'b0;
     end
 
+    if (biv_free_mask == 4'b0) slots_busy_cycles++;
+
     // starvation guard and same-set blocks
     for (int c = 0; c < CH_N; c++) begin
       if (ch_valid[c] && !(c == hs_ch)) begin
         if (init_seen && prev_acc_cyc == cyc - 1 && ch_op[c][19:10] == prev_acc_set) n_same_set_block++;
-        if (ch_wait_from[c] < 0 && init_seen) ch_wait_from[c] = cyc;
+        if (ch_wait_from[c] < 0 && init_seen) begin
+          ch_wait_from[c] = cyc;
+          ch_wall_from[c] = cyc;
+        end
         // cycles held for a resolution do not count against the guard
         if (res_hold && ch_wait_from[c] >= 0) ch_wait_from[c]++;
         if (c != CH_MRG && ch_wait_from[c] >= 0) begin
           if (cyc - ch_wait_from[c] > n_starve_max) n_starve_max = int'(cyc - ch_wait_from[c]);
+          if (c != CH_SWP && cyc - ch_wall_from[c] > ch_wall_max) ch_wall_max = int'(cyc - ch_wall_from[c]);
+          if (ch_wait_from[c] - ch_wall_from[c] > ch_held_max) ch_held_max = int'(ch_wait_from[c] - ch_wall_from[c]);
           if (cyc - ch_wait_from[c] > ((c == CH_SWP) ? SWEEP_LIMIT : AEG_STARVE_LIMIT))
             fail("starve", $sformatf("channel %0d waited %0d cycles", c, cyc - ch_wait_from[c] + 1));
         end
@@ -1448,6 +1469,11 @@ module tb_rfa;
       cfg_epoch <= ~cfg_epoch;
       cfg_members <= 4'(rnd()) | (4'b1 << socket_id) | (4'b1 << ((socket_id + 1) % 4));
     end
+  endfunction
+
+  function automatic bit trk_busy();
+    foreach (trk[k]) if (trk[k].valid) return 1;
+    return 0;
   endfunction
 
   function automatic int alloc_id();
@@ -1667,6 +1693,9 @@ module tb_rfa;
     starve_on = 0;
     starve_key_n = 0;
     res_press = 0;
+    wait_all = 0;
+    slots_busy_cycles = 0;
+    n_slot_retry = 0;
     hot_n = 0;
     waiter_pm = 0;
     rsv_bound = 0;
@@ -1706,6 +1735,14 @@ module tb_rfa;
     @(negedge clk);
     rst_n <= 1'b1;
     run_test(test_name);
+    // trackers of the starvation tests merge before they retire, so the rows
+    // are compared only once every tracker has retired
+    if (starve_mode) begin
+      longint start;
+      start = cyc;
+      while (trk_busy() && cyc - start < 20000) @(posedge clk);
+      if (trk_busy()) fail("hang", "trackers still valid 20000 cycles after the test");
+    end
     settle();
     wait_cycles(32);
     check_contents();
@@ -1716,9 +1753,9 @@ module tb_rfa;
     $display("reservations taken=%0d released=%0d release_wakes=%0d refused_reads=%0d learn_waits=%0d longest_hold=%0d longest_read_wait=%0d (tag %0d)",
              n_rsv_take, n_rsv_release, n_rsv_wake, n_refused, n_learn_wait, rsv_hold_max, read_wait_max,
              read_wait_tag);
-    $display("passing passed=%0d assigned=%0d freed=%0d slot_bars=%0d longest_record_wait=%0d most_ahead=%0d longest_resolution_wait=%0d held_cycles=%0d",
+    $display("passing passed=%0d assigned=%0d freed=%0d slot_bars=%0d longest_record_wait=%0d most_ahead=%0d longest_resolution_wait=%0d held_cycles=%0d longest_held_run=%0d holds_past_a_resolution=%0d holds_ended_undue=%0d longest_channel_wait_with_holds=%0d most_held_in_a_wait=%0d",
              n_rsv_pass, n_rsv_assign, n_rsv_free, n_slot_bar, rec_wait_max, wait_ahead_max, res_due_max,
-             n_res_hold);
+             n_res_hold, hold_run_max, n_hold_chain, n_hold_undue, ch_wall_max, ch_held_max);
     if (errors == 0) $display("PASS %s seed=%0d results=%0d rows=%0d", test_name, seed, n_res, n_rows_checked);
     else begin
       foreach (err_kind[k]) $display("  %s: %0d", k, err_kind[k]);
