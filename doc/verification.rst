@@ -1831,9 +1831,9 @@ The blocked-line table is read with two line bits and four lines, under its own 
 writeback trackers, since it only compares lines for equality. The tracker
 pool is a parameterized module and is proven with 4 trackers, 1 kept for
 writebacks and 1 for back-invalidation. Its id reuse proof uses the same size. At
-96 trackers the base case passed but the induction step ran for more than
-10 minutes without an answer, because the helper counts are sums over every
-tracker. The home's id proof reads the whole home at its own sizes. This is
+96 trackers and at 16 the base case passed, but the induction step had no
+answer after 15 minutes with Yices at 16 and with Bitwuzla at 96, because the
+helper counts are sums over every tracker. The home's id proof reads the whole home at its own sizes. This is
 possible because its invariants hold from one cycle to the next: the shadow
 of each pool equals the pool's own valid vector. The filter row proofs read the filter at its own sizes (four
 banks of 256 sets, 768-bit rows, four-entry write buffers). Only the macros
