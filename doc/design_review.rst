@@ -11,8 +11,10 @@ the same way after they were added (CR-1 to CR-3). So were the passing of set
 reservations to the oldest waiter, the home's early memory read, the filter
 arbiter and write-buffer changes, the link's registered local room, the snoop
 responder's early tracker pick and the requester's registered picks (CR-4).
-The resolution hold and its bounds were reviewed again after the reservation
-decisions were registered (CR-5, CR-6 and CR-8). Every fix below is part of the
+The home's snoop channel per destination, its arrival stage, the applied
+reservation decisions with their resolution hold and slot reservations, and
+the additions from the protocol models were reviewed from the specification
+alone (CR-5 to CR-9). Every fix below is part of the
 specification. The last column names the test or model run that covers the
 case, or says plainly that none does yet.
 
@@ -82,8 +84,8 @@ Tests are named as bench/test (``make test`` runs them, list in
      - budget miss
      - Every op carries the mode and epoch sampled at P0, and the switch
        flips between two cycles with no stop.
-     - perf/mode_stop, which misses the limit (the tracker pool is full
-       in the broadcast epoch, README known issues)
+     - perf/mode_stop, which meets the limit since the home sends a read's
+       snoops to every socket of its set independently (IF-8)
    * - DR-08
      - A leave flush misses a region allocated behind it by a read accepted
        before the leave, so the socket reports Departed while holding a line.
@@ -306,28 +308,6 @@ Tests are named as bench/test (``make test`` runs them, list in
      - ordering rule broken, no bound miss shown
      - A take waits in the cycle after a record insert, and an insert holds off the resolution for a cycle, so the picks always hold every record. Checker assertion ``a_rsv_take_first``.
      - rfa/rsv_take_order (the second route). The first route is covered by the assertion only, and the random tests never reach the case.
-   * - CR-7
-     - Read B of line X is taken by the home in cycle t and WbReq W of X in
-       cycle t+1. B's entry and tail are written at the end of t+1, and the
-       microarchitecture notes said that W's search in t+2 leaves out the
-       entries taken in W's arrival cycle, which read as leaving out B. W and
-       B would then both own X, the WbGo could overtake B's snoop, and B
-       would return stale memory. Read then read (two E owners) and WbReq
-       then read would fail the same way.
-     - specification error (data corruption in a design built from the
-       text)
-     - None needed in the design, whose search masks only the entry and
-       writeback tracker staged in the search cycle, which belong to the
-       requests taken in the same cycle as the searched one. The
-       specification now states the rule under Home line search. The
-       search reads the entries and tails written at the end of the arrival
-       cycle and leaves out only the requests of that cycle, which the line
-       compare covers. The microarchitecture notes say the same.
-     - hom/arrival_rd_rd, hom/arrival_rd_wb, hom/arrival_wb_rd (pairs 0, 1
-       and 2 cycles apart, which fail on a copy whose search also leaves
-       out the previous cycle's arrivals); the blocked-line proof, which
-       fails on that copy as well; checker assertions ``a_rd_hit_of_taken``
-       and ``a_wb_hit_of_taken`` on every home
    * - CR-5
      - Four reservations are held and an older waiter of a set without a
        reservation exists. Two holders are released one cycle apart and
@@ -362,6 +342,28 @@ Tests are named as bench/test (``make test`` runs them, list in
      - rfa/starve_resolve (directed case of a waiter that allocates during
        the hold). A bench model that keeps the hold until a resolution
        fails it.
+   * - CR-7
+     - Read B of line X is taken by the home in cycle t and WbReq W of X in
+       cycle t+1. B's entry and tail are written at the end of t+1, and the
+       microarchitecture notes said that W's search in t+2 leaves out the
+       entries taken in W's arrival cycle, which read as leaving out B. W and
+       B would then both own X, the WbGo could overtake B's snoop, and B
+       would return stale memory. Read then read (two E owners) and WbReq
+       then read would fail the same way.
+     - specification error (data corruption in a design built from the
+       text)
+     - None needed in the design, whose search masks only the entry and
+       writeback tracker staged in the search cycle, which belong to the
+       requests taken in the same cycle as the searched one. The
+       specification now states the rule under Home line search. The
+       search reads the entries and tails written at the end of the arrival
+       cycle and leaves out only the requests of that cycle, which the line
+       compare covers. The microarchitecture notes say the same.
+     - hom/arrival_rd_rd, hom/arrival_rd_wb, hom/arrival_wb_rd (pairs 0, 1
+       and 2 cycles apart, which fail on a copy whose search also leaves
+       out the previous cycle's arrivals); the blocked-line proof, which
+       fails on that copy as well; checker assertions ``a_rd_hit_of_taken``
+       and ``a_wb_hit_of_taken`` on every home
    * - CR-8
      - The arbiter bounds leave out the cycles of a resolution hold, but T
        still gave the wait for ``rqt_rpl`` as 17 cycles for each read ahead,
@@ -377,6 +379,18 @@ Tests are named as bench/test (``make test`` runs them, list in
        arbiter bounds without them. rfa/starve_resolve requires a channel
        wait that spans held cycles (up to 12 in seeds 1 to 6), and
        rfa/random_slots seed 2 runs the assertions through such waits.
+   * - CR-9
+     - The microarchitecture notes still described one snoop pick that sends
+       a read's snoop to the lowest socket left on its list. Built that way,
+       a stalled socket 1 holds back the copies of that read to sockets 2
+       and 3, and the snoops of other reads behind them, against the
+       specification's Snoops and Home snoop channels.
+     - documents disagree
+     - The home section of the microarchitecture notes describes one pick,
+       pick register, output register and skid per destination socket.
+     - hom/snoop_stall, top/snoop_split_3s and top/snoop_split_4s (one
+       socket's links stalled far longer than the others, with a cover point
+       for copies of one read leaving in different cycles)
 
 Cases of the CR-4 review that held: a waiter that retires, is reset or is
 replayed while it holds a record; a reservation passed to a waiter whose own
@@ -393,3 +407,18 @@ and writeback-search picks. One case was left undecided: a writeback search
 that finds a tracker after its WbGo would give dirty data twice, but no
 message sequence that reaches it was found, because the home serializes the
 line.
+
+Cases of the CR-5 to CR-9 review that held: a read snooping three sockets
+with one link stalled while another read of its region is snooped to the
+same sockets, under both settings of the replay rule; two reads of one line;
+the unexpected-response rule per channel; the local channel, which has no
+queue; copies queued to a leaving socket, which are answered I from its
+flushed filter; ``CNT_HOME_SNOOP`` with four events in a cycle; a CompAck of
+the predecessor in the arrival, search or result cycle; a read and a
+writeback taken in one cycle; the blocked-line table full with the staged
+entry counted as taken; the five-entry local queue; a pass with picks three
+cycles old; the slot wait of the waiting bound; the effect of the hold on
+0.85 lookups per clock (no set of the target mix has every way pinned); an
+early memory read answered after CompData, and a dirty response arriving
+before either answer of a discarded early read; and a resolution given to a
+parked holder after the last pin of its set retired.
