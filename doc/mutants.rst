@@ -45,6 +45,13 @@ When the home serializer was split into modules, the lines of rows 11 and 26
 moved unchanged into the arrival module (``aeg_hom_arv``), and their file and
 line were updated. No row lost its line in that split.
 
+Rows 13 and 31 (the blocked-line table's writeback tail and its free-entry
+pick) left the table when the home began to take its table entries one cycle
+after arrival, which rewrote both lines. Rows 37 and 38 were drawn to replace
+them (``draw.sh 2 20261221``). Row 37 (a set reservation matched on every
+other set) is caught by ``rfa/reserve``, and row 38 (the serialized
+requester socket accumulated from all ones) by ``hom/random``.
+
 ``make mutants`` runs every row whose fault is caught against its test. A
 fault counts as caught when the test reports FAIL or an assertion fires. A
 build error or a wall-clock time-out is not a catch.
