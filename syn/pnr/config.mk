@@ -23,14 +23,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # floorplan
 AEG_MACRO_UNITS = aeg_top aeg_rfa aeg_rqt aeg_hom aeg_snp
-export CORE_UTILIZATION = $(if $(filter $(DESIGN_NAME),$(AEG_SPARSE_UNITS)),30,$(if $(filter $(DESIGN_NAME),$(AEG_MACRO_UNITS)),40,50))
+export CORE_UTILIZATION = $(if $(filter $(DESIGN_NAME),$(AEG_MACRO_UNITS)),40,50)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-export PLACE_DENSITY = $(if $(filter $(DESIGN_NAME),$(AEG_SPARSE_UNITS)),0.45,0.60)
-
-# the writeback data of aeg_rqt enters a register with no logic before it, and its hold
-# padding packed the rows beside those pins at 40% and 0.60
-AEG_SPARSE_UNITS = aeg_rqt
+export PLACE_DENSITY = 0.60
 
 # aeg_rse has 1,701 ports around a die of about 32 um a side, so pins take every track
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
