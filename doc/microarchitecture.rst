@@ -721,8 +721,7 @@ reported bit is set at once.
 Layout
 ------
 
-The design is laid out one unit at a time (``make pnr``), because the whole
-of about 460,000 cells is too large for one run of the flow. Each unit is
+The design is laid out one unit at a time (``make pnr``). Each unit is
 synthesized alone from the shared sources with ``syn/pnr/unit.sdc`` and then
 placed and routed by the OpenROAD flow scripts for ASAP7 at 1,667 ps, with
 ``syn/pnr/config.mk`` as the one configuration for every unit
@@ -766,8 +765,26 @@ period that no pin carries.
      - straps, no path starts there
 
 A path that passes through a unit therefore keeps 1,067 ps. The budgets do
-not add up to the full design for a path that crosses three or more units,
-so the full-size synthesis stays the check of such paths.
+not add up to the full design for a path that crosses three or more units.
+Paths between units are timed only by the layout estimate of the full-size
+synthesis (``make synth``), which adds wires, the clock tree and port
+buffers to the synthesized netlist of ``aeg_top``. On this design the
+estimate met the clock with 5, 74 and 41 ps to spare on seeds 0, 1 and 2,
+and ``make synth`` fails when the estimate of any seed is negative or
+missing.
+
+The whole bridge was also given to the flow in one run (``make pnr
+UNITS=aeg_top`` with three threads on this design, 481,995 cells and 44
+macros after synthesis). It was placed about 22 minutes after the start,
+synthesis included. The clock tree then had a latency of 323 to 600 ps and a
+skew of 276 ps. Setup repair after the clock tree left -93 ps at ``prdata``,
+and hold repair found 12,629 failing endpoints, the worst at -511 ps on a
+register of ``aeg_snp`` loaded straight from ``llc_snp_rsp_data``, whose
+minimum input delay of 50 ps counts from the clock port. In 20 passes the
+hold repair moved the worst endpoint by less than 1 ps, and the run was
+ended after 37 minutes with routing still ahead, at a peak resident size of
+5.5 GiB (synthesis and layout together). The unit-by-unit layout therefore
+stands.
 
 Arrays of more than 4,096 bits are built from the PDK's macros through the
 RAM wrappers: the filter banks of ``aeg_rfa`` from twelve single-port
@@ -779,6 +796,32 @@ own. Until placement the reset reaches every register on one unbuffered
 net, so the repair in the floorplan step times data pins only, and the
 recovery and removal checks of the asynchronous resets count from placement
 on.
+
+The clock trees of the larger units reach their registers 116 to 368 ps
+after the clock port (``aeg_hom``, ``aeg_rfa`` and ``aeg_lnk`` on this
+design), while the minimum input delays above count from the port. Hold
+repair after the clock tree found 2,874 failing endpoints in ``aeg_hom``,
+1,314 in ``aeg_rfa`` and 11,512 in ``aeg_lnk``, and inserted 9,167, 10,951
+and 24,282 hold buffers (13.5% of the area of ``aeg_lnk``). How many of
+these sit on paths from inputs was not counted.
+
+``aeg_rqt`` was laid out twice on this design (``make pnr UNITS=aeg_rqt``),
+and neither run passed. At 40% utilization and a density of 0.60 its clock
+tree reached the registers 273 to 518 ps after the port, and hold repair
+after the clock tree stopped at -413 ps on the line buffer's writeback hold
+register, which ``llc_wb_data`` loads with no logic in between. It had
+inserted 43,134 hold buffers (11.8% of the area) and reported the rows
+beside those paths as full. That run was ended in global routing after 16
+minutes, where repair had brought hold to -0.05 ps and setup to -8.1 ps at
+the output ``rqt_region_busy_p2``. A second run placed ``aeg_rqt`` at 30%
+utilization and a density of 0.45. Hold and setup were then met after the
+clock tree and in global routing (2.9 ps of setup slack at
+``rqt_region_busy_p2``), but the router left 1,900 DRC violations, nearly
+all spacing, end-of-line and short faults on M4 where pins are hemmed in by
+obstructions or supply wires, and the final extraction refused the layout
+for 249 shorts. That run took 18 minutes with a peak resident size of 4.3
+GiB. The configuration keeps 40% and 0.60, and ``aeg_rqt`` has no passing
+layout on this design.
 
 A unit passes when every net is routed, the router reports no DRC
 violation, and no setup or hold slack is negative at either corner.
@@ -800,13 +843,13 @@ missing.
      - DRC
      - Unrouted nets
    * - ``aeg_cfg``
-     - 2,974
-     - 440.6
-     - 0.568
-     - 311.29
-     - 33.14
-     - 604.83
-     - 17.88
+     - 2,957
+     - 440.0
+     - 0.567
+     - 311.40
+     - 30.73
+     - 610.09
+     - 17.14
      - 0
      - 0
    * - ``aeg_rse``
@@ -839,6 +882,58 @@ missing.
      - 8.05
      - 0
      - 0
+   * - ``aeg_hom``
+     - 85,051
+     - 12,414.9
+     - 0.460
+     - 211.90
+     - 37.51
+     - 714.28
+     - 12.49
+     - 0
+     - 0
+   * - ``aeg_rfa``
+     - 141,430
+     - 50,639.7
+     - 0.428
+     - 77.18
+     - 68.34
+     - 630.07
+     - 28.75
+     - 0
+     - 0
+   * - ``aeg_lnk``
+     - 155,035
+     - 20,077.3
+     - 0.616
+     - 146.86
+     - 52.98
+     - 637.23
+     - 18.98
+     - 0
+     - 0
 
 Cell counts include tap and tie cells and the macros, and exclude fillers.
-The area of ``aeg_snp`` includes its eight ``fakeregfile_64x64``.
+The areas of ``aeg_snp`` and ``aeg_hom`` include their eight
+``fakeregfile_64x64``, and that of ``aeg_rfa`` its twelve
+``fakeram7_256x256``. The rows of ``aeg_cfg``, ``aeg_hom``, ``aeg_rfa`` and
+``aeg_lnk`` were laid out on this design with three threads
+(``make pnr UNITS=... NUM_CORES=3``). Those of ``aeg_rse``, ``aeg_snp`` and
+``aeg_biv`` come from runs on an earlier design and were not repeated.
+
+.. list-table:: Run time and memory of the layouts on this design (``make pnr``, three threads)
+   :header-rows: 1
+
+   * - Unit
+     - Time, synthesis to GDS (min)
+     - Peak resident size (GiB)
+   * - ``aeg_hom``
+     - 8.2
+     - 1.3
+   * - ``aeg_rfa``
+     - 12.9
+     - 2.5
+   * - ``aeg_lnk``
+     - 5.4
+     - 2.0
+
