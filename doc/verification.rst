@@ -1465,8 +1465,9 @@ Netlist sign-off
 ----------------
 
 Three checks run on the synthesized netlist outside CI. Each takes the
-netlist that ``make synth`` writes, with one module for each unit, or another
-netlist given as ``NETLIST=``, so a routed netlist can be checked the same way.
+netlist that ``make synth`` writes for seed 0, with one module for each unit,
+or another netlist given as ``NETLIST=``. ``make equiv`` with ``ROUTED=1``
+takes the routed netlist of the unit's own layout from ``make pnr`` instead.
 A check that cannot run fails, as does a time-out or a proof left undecided.
 
 .. list-table:: Sign-off targets
@@ -1484,6 +1485,9 @@ A check that cannot run fails, as does a time-out or a proof left undecided.
      - every control output is known in each of the 400 cycles after reset
    * - ``make equiv UNIT=<unit>``
      - Equivalence of one unit of the netlist with its RTL
+     - the equivalence checker ends with a proof
+   * - ``make equiv UNIT=<unit> ROUTED=1``
+     - Equivalence of the unit's routed netlist with its RTL
      - the equivalence checker ends with a proof
 
 Gate-level test
@@ -1549,20 +1553,24 @@ the same cells and rules and uses its inner stages to guide the proof. That
 netlist keeps the ports of the RTL, and ``NETLIST=`` can name it to prove
 the synthesis of the unit alone.
 
+A routed netlist holds one unit as its top, with the ports of the RTL, the
+clock tree and the cells that timing repair added or resized. The flow writes
+it without fill, decap and tap cells. It is proved in the same way as a unit
+of the full netlist, in the equivalence folder of the unit's layout.
+
 Results
 ~~~~~~~
 
-The figures below are for the netlist of ``make synth`` at two threads and
-were taken on a shared 8-core machine.
+The figures below are for the netlist of seed 0 of ``make synth`` at three
+threads on this design, and were taken on a shared 8-core machine.
 
 ``make gates`` passed ``random_2s`` with seed 1 and 200 reads per socket in
-331 s, with the compiled image of an earlier run. The run lasted 3,697 cycles and checked 400 fills,
-408 snoop sets, 199 inclusion points and 154 memory lines, with 8 replays and
-27 back-invalidations. With 20 reads per socket the run ended after 2,410
-cycles, 69 s with the build, with no data error but failed, because no replay and no
-back-invalidation happened. ``make xreset`` passed in 20 s. Eleven of the
-twelve outputs were unknown ahead of reset, and ``pready``, which the
-netlist ties high, was known.
+137 s, build included. The run lasted 3,567 cycles and checked 400 fills,
+410 snoop sets, 213 inclusion points and 146 memory lines, with 10 replays
+and 32 back-invalidations. On an earlier design, a run with 20 reads per
+socket ended after 2,410 cycles with no data error but failed, because no
+replay and no back-invalidation happened. ``make xreset`` passed in 11 s,
+and eleven of the twelve outputs were unknown ahead of reset.
 
 No unit of the full netlist has been proved. ``aeg_cfg`` and ``aeg_hom`` can
 be cut out, since their only added input is tied high. ``aeg_cfg`` differs
@@ -1608,6 +1616,35 @@ at 111 outputs with the 123 input bits that synthesis dropped left free, and
      - 160
      - not separable
      - not run
+
+The table above was not repeated on this design. The routed netlists of the
+units laid out on this design (``make pnr`` with three threads) were proved
+with ``make equiv UNIT=<unit> ROUTED=1`` and one thread of the checker.
+``aeg_rse``, ``aeg_snp`` and ``aeg_biv`` were not laid out on this design,
+so their routed netlists were not proved.
+
+.. list-table:: Equivalence of routed unit netlists (``make equiv ROUTED=1``)
+   :header-rows: 1
+
+   * - Unit
+     - Macros compared at their pins
+     - Result
+   * - ``aeg_cfg``
+     - 0
+     - equivalent, 2 s
+   * - ``aeg_hom``
+     - 8
+     - equivalent, 37 s
+   * - ``aeg_rfa``
+     - 12
+     - equivalent, 64 s
+   * - ``aeg_lnk``
+     - 0
+     - equivalent, 58 s
+   * - ``aeg_rqt``
+     - 16
+     - equivalent, 449 s, on the netlist of the second layout, which failed
+       its router DRC and extraction
 
 Cover points
 ------------
