@@ -1121,19 +1121,16 @@ so that the stop that the mode change itself causes is measured apart from
 the saturation. The rate is fixed by this bound and not by the results, and
 neither test replaces the other. ``make mode_stop`` runs both.
 
-In the last ``make mode_stop`` run (seed 1) ``mode_stop`` missed the target
-with a longest stop of 93 cycles, on bridge 1 in the window of the way-mask
-reduction. The filter enable had flipped on that bridge seven cycles before
-the APPLY, and the stop began four cycles before it and ended long before the
-way-mask reduction flipped, while APPLY was pending and the reads of the
-broadcast epoch drained. Over the 97 cycles of the whole stop the read
-trackers held on average 31.9 reads waiting to send their request and 51.9
-waiting for the completion, and the bridge's own home held all 48 read
-trackers, 47.9 of them waiting for snoop responses and 36.0 with snoops not
-yet sent. The other figures were 0 cycles for the filter disable, 22 for the
-filter enable, 0 for the way-mask increase and 0 for the member-mask change,
-and the longest stop while a sweep ran took 18 cycles. ``mode_stop_carried``
-stopped ``llc_req`` in no cycle of any window.
+In the last ``make mode_stop`` run (seed 1) ``mode_stop`` met the target.
+The longest stop was 20 cycles, on bridge 3 in the window of the way-mask
+reduction, before that bridge's epoch flipped. Over that stop the read
+trackers held on average 19.7 reads waiting to send their request and 56.9
+waiting for the completion, and the bridge's own home held 47.5 of its 48
+read trackers, 41.5 of them waiting for snoop responses and 7.2 with snoops
+not yet sent. The other figures were 0 cycles for the filter disable, 7 for
+the filter enable, 0 for the way-mask increase and 7 for the member-mask
+change, and the longest stop while a sweep ran took 12 cycles.
+``mode_stop_carried`` stopped ``llc_req`` in no cycle of any window.
 
 Progress in a pinned set
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1190,11 +1187,8 @@ writer and the final memory are checked.
 Results
 ~~~~~~~
 
-The figures below were measured by ``make lint test elab mutants planted`` on
-the final design, seed 1, except where a make target is named. The lookups
-per clock, the snoop share, the region classes and the op and stall counts of
-the snoop-ratio windows were measured on the design before the write-buffer
-flags were registered a stage ahead.
+The figures below were measured by ``make test`` on this design, seed 1,
+except where a make target is named.
 
 .. list-table:: Measured targets, seed 1
    :header-rows: 1
@@ -1205,22 +1199,21 @@ flags were registered a stage ahead.
      - Make target
    * - Lookups per clock
      - at least 0.85
-     - 0.975
+     - 0.969
      - ``make throughput``
    * - Filtered snoops as a share of broadcast snoops
      - at most 0.15
-     - 0.1021 (6,141 snoop messages for 20,048 serialized reads filtered,
-       3.0 per read broadcast)
+     - 0.1014 (6,079 snoop messages for 19,985 serialized reads filtered,
+       59,910 for 19,970 broadcast)
      - ``make snoop_ratio``
    * - Longest ``llc_req`` stop at a mode change, requests in 40% of cycles
      - at most 32 cycles
-     - 44 cycles, missed (FILTER_EN 0: 0, FILTER_EN 1: 44, WAY_MASK 0x0F:
-       14)
+     - 20 cycles (FILTER_EN 0: 0, FILTER_EN 1: 7, way-mask reduction: 20,
+       way-mask increase: 0, member-mask change: 7)
      - ``make mode_stop``
    * - Longest ``llc_req`` stop at a mode change, requests in 16% of cycles
      - at most 32 cycles
-     - 0 cycles at every change, measured before the changes to the arbiter
-       and the write buffers
+     - 0 cycles at every change
      - ``make mode_stop``
    * - Progress in a pinned set
      - read within the waiting bound, sweep within 20,000 cycles (bound of
@@ -1239,17 +1232,17 @@ to the filter arbiter and write buffers.
      - Reads
      - Snoop messages
    * - Ring region, first read
-     - 281
-     - 843
+     - 285
+     - 855
    * - Ring region, later reads
-     - 17,980
+     - 17,942
      - 0
    * - Flow table
-     - 1,024
-     - 3,009
+     - 991
+     - 2,923
    * - Counters
-     - 763
-     - 2,289
+     - 767
+     - 2,301
 
 First reads of ring regions snoop all three sockets, as they must. Later
 reads of a ring region wait for the merge of its first read (the learning
@@ -1258,13 +1251,13 @@ wait they sent 37.7% of the filtered snoops and the share was 0.1597. The
 flow table and the counters are held by several sockets and are snooped on
 nearly every read, which alone gives 0.087.
 
-In the snoop-ratio windows every bridge was offered 1.30 to 1.35 ops per
-clock and accepted 0.93 to 0.94 in filtered mode, and was offered 1.30 to
-1.31 and accepted 0.83 to 0.84 in broadcast mode. The re-entries of reads
+In the snoop-ratio windows every bridge was offered 1.32 to 1.38 ops per
+clock and accepted 0.94 to 0.95 in filtered mode, and was offered 1.67 and
+accepted 0.99 in broadcast mode. The re-entries of reads
 that wait for a learning read are part of the filtered figure.
 
-An op waited with none accepted in 3.5% to 5.0% of the filtered window
-(12,698 cycles) and in 1.4% to 1.5% of the broadcast window (30,624 cycles).
+An op waited with none accepted in 3.2% to 5.4% of the filtered window
+(12,606 cycles) and in 1.2% to 1.4% of the broadcast window (25,399 cycles).
 
 .. list-table:: Stall cycles per bridge, snoop-ratio windows, seed 1
    :header-rows: 1
@@ -1276,15 +1269,15 @@ An op waited with none accepted in 3.5% to 5.0% of the filtered window
      - Cancel
      - Other
    * - Filtered
-     - 228 to 259
-     - 188 to 372
-     - 1 to 5
+     - 197 to 249
+     - 210 to 426
+     - 2 to 6
      - 0
      - 0
    * - Broadcast
-     - 279 to 304
-     - 124 to 191
-     - 0
+     - 143 to 176
+     - 163 to 205
+     - 0 to 1
      - 0
      - 0
 
@@ -1297,27 +1290,21 @@ and the accepted ops is ops waiting on several channels at once while one op
 is accepted per clock. The broadcast op rate follows the read rate of the
 window, which rose from 0.10 to 0.16 requests per clock and socket.
 
-In ``mode_stop`` the long stop falls in the window of the filter enable,
-while the epoch before the filter disable drains and the broadcast epoch
-runs, and a shorter one in the window of the way-mask reduction, while the
-broadcast epoch drains. In the 44 cycles of the longest stop (bridge 3) the
-read trackers held on average 24.9 reads waiting to send their request to the
-home, 58.6 waiting for the completion, and none parked, in the pipeline or
-offering an op. The bridge's own home held 47.9 of its 48 read trackers, 47.6
-of them waiting for snoop responses and 41.7 with snoops not yet sent, while
-1.3 of its 48 snoop trackers were busy. No sweep op was offered, the
-request-op channel was never full, and APPLY was pending with the previous
-epoch draining in every cycle. Before the changes to the arbiter and the
-write buffers the longest stop was 76 cycles, in the window of the way-mask
-reduction, with the same split. The longest stop outside the windows took 76
-cycles, in the broadcast epoch of a bridge whose window had already closed,
-which the mode change does not cause. The stop therefore comes from the snoops
-that every read of the broadcast and learning epochs sends, which the homes
-send more slowly than the reads arrive, and not from the filter pipeline or
-from a wait that the mode change adds. On the design before these changes
-``mode_stop_carried`` stopped ``llc_req`` in no cycle, inside the windows or
-outside them. A missed target stays in the test list as a known failure with
-its figure.
+Before the home sent a read's snoops on one channel per destination, the
+long stops of ``mode_stop`` fell in the windows of the filter enable and the
+way-mask reduction (93 cycles at most, measured from each APPLY to the next).
+In them the home held all 48 read trackers with up to 47 of them waiting to
+send snoops, because one snoop port sent a single message per cycle and a
+copy waiting for one link held it for every destination. With a channel per
+destination the home's unsent snoops in the longest stop fell to about 7 of
+48. On the first build with a channel per destination (longest stop 30
+cycles, at the filter enable) a monitor run outside the bench found the
+stopped bridge's home with its link ports out of snoop credits in 55% to 100%
+of the last 11 cycles of the stop, while the receiving sockets held 0.7 snoops
+or fewer in their queues and 4 to 9 of 48 snoop trackers busy. The limit
+therefore moved to the snoop credits of the links, since 16 credits over a
+loop of at least 160 cycles carry about 0.1 snoops per clock and port. ``mode_stop_carried`` stopped ``llc_req`` in no cycle, inside the
+windows or outside them.
 
 Reset, stray message, stall and membership tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
