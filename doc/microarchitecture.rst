@@ -967,7 +967,11 @@ reported bit is set at once.
 Layout
 ------
 
-The design is laid out one unit at a time (``make pnr``). Each unit is
+The design is laid out one unit at a time (``make pnr``). The layout runs
+below were made on the design before the last changes to the home's snoop
+channels and arrival stage, the filter's set reservations and the
+requester's grant registers, called the previous design here, except where a
+run names this design. Each unit is
 synthesized alone from the shared sources with ``syn/pnr/unit.sdc`` and then
 placed and routed by the OpenROAD flow scripts for ASAP7 at 1,667 ps, with
 ``syn/pnr/config.mk`` as the one configuration for every unit
@@ -1015,12 +1019,13 @@ not add up to the full design for a path that crosses three or more units.
 Paths between units are timed only by the layout estimate of the full-size
 synthesis (``make synth``), which adds wires, the clock tree and port
 buffers to the synthesized netlist of ``aeg_top``. On this design the
-estimate met the clock with 5, 74 and 41 ps to spare on seeds 0, 1 and 2,
+estimate met the clock with 8 and 52 ps to spare on seeds 0 and 1 (5, 74 and
+41 ps on seeds 0, 1 and 2 of the previous design),
 and ``make synth`` fails when the estimate of any seed is negative or
 missing.
 
 The whole bridge was also given to the flow in one run (``make pnr
-UNITS=aeg_top`` with three threads on this design, 481,995 cells and 44
+UNITS=aeg_top`` with three threads on the previous design, 481,995 cells and 44
 macros after synthesis). It was placed about 22 minutes after the start,
 synthesis included. The clock tree then had a latency of 323 to 600 ps and a
 skew of 276 ps. Setup repair after the clock tree left -93 ps at ``prdata``,
@@ -1044,14 +1049,14 @@ recovery and removal checks of the asynchronous resets count from placement
 on.
 
 The clock trees of the larger units reach their registers 116 to 368 ps
-after the clock port (``aeg_hom``, ``aeg_rfa`` and ``aeg_lnk`` on this
+after the clock port (``aeg_hom``, ``aeg_rfa`` and ``aeg_lnk`` on the previous
 design), while the minimum input delays above count from the port. Hold
 repair after the clock tree found 2,874 failing endpoints in ``aeg_hom``,
 1,314 in ``aeg_rfa`` and 11,512 in ``aeg_lnk``, and inserted 9,167, 10,951
 and 24,282 hold buffers (13.5% of the area of ``aeg_lnk``). How many of
 these sit on paths from inputs was not counted.
 
-``aeg_rqt`` was laid out twice on this design (``make pnr UNITS=aeg_rqt``),
+``aeg_rqt`` was laid out three times on the previous design (``make pnr UNITS=aeg_rqt``),
 and neither run passed. At 40% utilization and a density of 0.60 its clock
 tree reached the registers 273 to 518 ps after the port, and hold repair
 after the clock tree stopped at -413 ps on the line buffer's writeback hold
@@ -1066,8 +1071,11 @@ clock tree and in global routing (2.9 ps of setup slack at
 all spacing, end-of-line and short faults on M4 where pins are hemmed in by
 obstructions or supply wires, and the final extraction refused the layout
 for 249 shorts. That run took 18 minutes with a peak resident size of 4.3
-GiB. The configuration keeps 40% and 0.60, and ``aeg_rqt`` has no passing
-layout on this design.
+GiB. A third run at 40% and 0.60 completed hold and setup repair and
+routing in 22 minutes, but the router left 1,624 DRC violations and the
+final extraction refused the layout for 128 faults. The configuration keeps
+40% and 0.60, and ``aeg_rqt`` has no passing layout on the previous
+design.
 
 A unit passes when every net is routed, the router reports no DRC
 violation, and no setup or hold slack is negative at either corner.
@@ -1163,11 +1171,11 @@ Cell counts include tap and tie cells and the macros, and exclude fillers.
 The areas of ``aeg_snp`` and ``aeg_hom`` include their eight
 ``fakeregfile_64x64``, and that of ``aeg_rfa`` its twelve
 ``fakeram7_256x256``. The rows of ``aeg_cfg``, ``aeg_hom``, ``aeg_rfa`` and
-``aeg_lnk`` were laid out on this design with three threads
+``aeg_lnk`` were laid out on the previous design with three threads
 (``make pnr UNITS=... NUM_CORES=3``). Those of ``aeg_rse``, ``aeg_snp`` and
 ``aeg_biv`` come from runs on an earlier design and were not repeated.
 
-.. list-table:: Run time and memory of the layouts on this design (``make pnr``, three threads)
+.. list-table:: Run time and memory of the layouts on the previous design (``make pnr``, three threads)
    :header-rows: 1
 
    * - Unit

@@ -1684,7 +1684,9 @@ Results
 ~~~~~~~
 
 The figures below are for the netlist of seed 0 of ``make synth`` at three
-threads on this design, and were taken on a shared 8-core machine.
+threads on the previous design (before the last changes to the home's snoop
+channels and arrival stage, the filter's set reservations and the requester's
+grant registers), and were taken on a shared 8-core machine.
 
 ``make gates`` passed ``random_2s`` with seed 1 and 200 reads per socket in
 137 s, build included. The run lasted 3,567 cycles and checked 400 fills,
@@ -1739,10 +1741,10 @@ at 111 outputs with the 123 input bits that synthesis dropped left free, and
      - not separable
      - not run
 
-The table above was not repeated on this design. The routed netlists of the
-units laid out on this design (``make pnr`` with three threads) were proved
+The table above was not repeated on the previous design. The routed netlists of the
+units laid out on the previous design (``make pnr`` with three threads) were proved
 with ``make equiv UNIT=<unit> ROUTED=1`` and one thread of the checker.
-``aeg_rse``, ``aeg_snp`` and ``aeg_biv`` were not laid out on this design,
+``aeg_rse``, ``aeg_snp`` and ``aeg_biv`` were not laid out on the previous design,
 so their routed netlists were not proved.
 
 .. list-table:: Equivalence of routed unit netlists (``make equiv ROUTED=1``)
