@@ -1071,8 +1071,8 @@ clock tree and in global routing (2.9 ps of setup slack at
 all spacing, end-of-line and short faults on M4 where pins are hemmed in by
 obstructions or supply wires, and the final extraction refused the layout
 for 249 shorts. That run took 18 minutes with a peak resident size of 4.3
-GiB. A third run at 40% and 0.60 completed hold and setup repair and
-routing in 22 minutes, but the router left 1,624 DRC violations and the
+GiB. A third run at 40% and 0.60 reached the final report in 22 minutes,
+but the router left 1,624 DRC violations and the
 final extraction refused the layout for 128 faults. The configuration keeps
 40% and 0.60, and ``aeg_rqt`` has no passing layout on the previous
 design.
