@@ -11,6 +11,7 @@ prep -top fv_hom_id
 
 [files]
 ../../rtl/include/aeg_defs.vh
+../../rtl/include/aeg_prefix.vh
 ../../rtl/lib/aeg_rf_1r1w_512.v
 ../../rtl/lib/aeg_rr_pick.v
 ../../rtl/lib/aeg_rr_pick_late.v

@@ -10,7 +10,7 @@ module fv_hom_id (
     input logic [79:0] lnk_hom_msg,
     input logic [1:0] lnk_hom_src,
     input logic [511:0] lnk_hom_data,
-    input logic lnk_snp_ready,
+    input logic [3:0] lnk_snp_ready,
     input logic lnk_hom_rsp_ready,
     input logic mem_req_ready,
     input logic mem_rsp_valid,
@@ -37,9 +37,8 @@ module fv_hom_id (
   logic [3:0] hom_rd_ready;
   logic [3:0] hom_wb_ready;
   logic hom_in_ready;
-  logic hom_snp_valid;
-  logic [79:0] hom_snp_msg;
-  logic [1:0] hom_snp_dst;
+  logic [3:0] hom_snp_valid;
+  logic [319:0] hom_snp_msg;
   logic hom_rsp_valid;
   logic [79:0] hom_rsp_msg;
   logic [1:0] hom_rsp_dst;
@@ -73,7 +72,6 @@ module fv_hom_id (
       .hom_snp_valid(hom_snp_valid),
       .lnk_snp_ready(lnk_snp_ready),
       .hom_snp_msg(hom_snp_msg),
-      .hom_snp_dst(hom_snp_dst),
       .hom_rsp_valid(hom_rsp_valid),
       .lnk_hom_rsp_ready(lnk_hom_rsp_ready),
       .hom_rsp_msg(hom_rsp_msg),
@@ -108,12 +106,14 @@ module fv_hom_id (
       .blt_release(u_hom.u_blt.blt_release)
   );
 
-  // induction helpers: the ids in use are the live trackers and valid entries
+  // induction helpers: the ids in use are the live trackers and valid
+  // entries, with the one taken in the last cycle still in the arrival stage
   always @* begin
     if (rst_n) begin
-      assert (u_sva.rd_used_q == u_hom.rd_live_q);
-      assert (u_sva.wb_used_q == u_hom.wb_live_q);
-      assert (u_sva.blt_used_q == u_hom.blt_valid_q);
+      assert (u_sva.rd_used_q == u_hom.u_arv.rd_used);
+      assert (u_sva.wb_used_q == u_hom.u_arv.wb_used);
+      assert (u_sva.blt_used_q == (u_hom.blt_valid_q |
+          (u_hom.u_blt.new_hot_q & {64{u_hom.u_blt.new_valid_q}})));
     end
   end
 

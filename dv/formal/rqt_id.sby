@@ -16,6 +16,8 @@ prep -top fv_rqt_id
 
 [files]
 ../../rtl/include/aeg_onehot.vh
+../../rtl/include/aeg_prefix.vh
 ../../rtl/rqt/aeg_rqt_pool.v
 ../../rtl/rqt/aeg_rqt_id_sva.sv
 rqt_id.sv
+rqt_pool_env.svh

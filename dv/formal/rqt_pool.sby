@@ -25,3 +25,4 @@ prove: setundef -anyseq
 ../../rtl/rqt/aeg_rqt_pool.v
 ../../rtl/rqt/aeg_rqt_pool_sva.sv
 rqt_pool.sv
+rqt_pool_env.svh
