@@ -1083,7 +1083,7 @@ violation, and no setup or hold slack is negative at either corner.
 cell count, area and utilization, and fails when a report or a figure is
 missing.
 
-.. list-table:: Layout of single units (``make pnr``, slack in ps)
+.. list-table:: Layout of single units on this design (``make pnr``, slack in ps)
    :header-rows: 1
 
    * - Unit
@@ -1097,13 +1097,13 @@ missing.
      - DRC
      - Unrouted nets
    * - ``aeg_cfg``
-     - 2,957
-     - 440.0
-     - 0.567
-     - 311.40
-     - 30.73
-     - 610.09
-     - 17.14
+     - 2,980
+     - 440.6
+     - 0.566
+     - 311.77
+     - 29.08
+     - 610.05
+     - 14.37
      - 0
      - 0
    * - ``aeg_rse``
@@ -1127,53 +1127,55 @@ missing.
      - 0
      - 0
    * - ``aeg_biv``
-     - 17,789
-     - 2,310.7
-     - 0.548
-     - 298.97
-     - 18.51
-     - 690.06
-     - 8.05
+     - 17,682
+     - 2,306.0
+     - 0.546
+     - 315.66
+     - 18.54
+     - 703.90
+     - 9.61
      - 0
      - 0
    * - ``aeg_hom``
-     - 85,051
-     - 12,414.9
-     - 0.460
-     - 211.90
-     - 37.51
-     - 714.28
-     - 12.49
+     - 96,984
+     - 13,923.6
+     - 0.463
+     - 72.14
+     - 23.79
+     - 639.44
+     - 14.78
      - 0
      - 0
    * - ``aeg_rfa``
-     - 141,430
-     - 50,639.7
-     - 0.428
-     - 77.18
-     - 68.34
-     - 630.07
-     - 28.75
+     - 134,051
+     - 49,987.4
+     - 0.424
+     - 8.81
+     - 25.41
+     - 628.19
+     - 14.64
      - 0
      - 0
    * - ``aeg_lnk``
-     - 155,035
-     - 20,077.3
-     - 0.616
-     - 146.86
-     - 52.98
-     - 637.23
-     - 18.98
+     - 159,594
+     - 20,583.0
+     - 0.630
+     - 156.83
+     - 57.27
+     - 631.69
+     - 25.76
      - 0
      - 0
 
 Cell counts include tap and tie cells and the macros, and exclude fillers.
 The areas of ``aeg_snp`` and ``aeg_hom`` include their eight
 ``fakeregfile_64x64``, and that of ``aeg_rfa`` its twelve
-``fakeram7_256x256``. The rows of ``aeg_cfg``, ``aeg_hom``, ``aeg_rfa`` and
-``aeg_lnk`` were laid out on the previous design with three threads
-(``make pnr UNITS=... NUM_CORES=3``). Those of ``aeg_rse``, ``aeg_snp`` and
-``aeg_biv`` come from runs on an earlier design and were not repeated.
+``fakeram7_256x256``. Every row was laid out on this design with two
+threads (``make pnr UNITS=... NUM_CORES=2``), one unit at a time, on a shared
+machine. ``aeg_rse`` meets hold at both corners with no margin. On the
+previous design ``aeg_hom``, ``aeg_rfa`` and ``aeg_lnk`` gave 211.90, 77.18
+and 146.86 ps of setup slack at WC, with 85,051, 141,430 and 155,035 cells.
+``aeg_rqt`` was not laid out on this design.
 
 .. list-table:: Run time and memory of the layouts on the previous design (``make pnr``, three threads)
    :header-rows: 1

@@ -1683,6 +1683,17 @@ of the full netlist, in the equivalence folder of the unit's layout.
 Results
 ~~~~~~~
 
+On this design ``make gates`` passed ``random_2s`` with seed 1 and 200 reads
+per socket on the seed 0 netlist of ``make synth`` in 114 s. The run lasted
+3,781 cycles and checked 400 fills, 406 snoop sets, 205 inclusion points and
+156 memory lines, with 6 replays and 17 back-invalidations. ``make xreset``
+passed on the same netlist, with 11 of its 12 outputs unknown ahead of reset.
+The routed netlists of ``aeg_cfg``, ``aeg_rse``, ``aeg_snp``, ``aeg_biv``,
+``aeg_hom``, ``aeg_rfa`` and ``aeg_lnk`` from ``make pnr`` on this design
+were proved equal to their RTL with ``make equiv UNIT=<unit> ROUTED=1`` (1 to
+75 s each). ``aeg_rqt`` has no routed netlist on this design. The rest of
+this section is about the previous design.
+
 The figures below are for the netlist of seed 0 of ``make synth`` at three
 threads on the previous design (before the last changes to the home's snoop
 channels and arrival stage, the filter's set reservations and the requester's
