@@ -40,6 +40,9 @@ the sockets named in the region's sharer vector.
               | blocked-line table        |
               +---------------------------+
 ```
+```
+make lint test elab coverage formal mutants planted
+```
 
 ## Features
 
@@ -54,17 +57,20 @@ the sockets named in the region's sharer vector.
   stream of reads through a new private region snoops once.
 - Replacement among the active, unpinned ways that favours entries with few
   lines present. Reads and sweeps refused by a pinned set wait in arrival
-  order, four set reservations pass to the oldest waiter, and free
-  back-invalidation slots go first to a waiting holder, so every wait has the
-  bound stated in the specification.
+  order, four set reservations pass to the oldest waiter, a read short of a
+  back-invalidation slot holds a slot reservation, and an overdue
+  reservation resolution holds the pipeline for a few cycles, so every wait
+  has the bound stated in the specification.
 - 96 requester trackers with per-line and per-region CAMs, replay of a request
   that observes a snoop of its region while unsnooped, epoch tags, Retry with
   parking and wake-up, and one request head per home so that a home without
   credits holds back no other.
 - Home serializer with 48 read and 16 writeback trackers, per-line blocking,
   a 64-entry blocked-line table, and dirty data always written to memory. A
-  read that arrives on an idle memory port is sent to memory at once and read
-  again if its line turns out to be held.
+  read's snoops leave on one channel per destination socket, so a stalled
+  link holds back only its own copies. A read that arrives on an idle memory
+  port is sent to memory at once and read again if its line turns out to be
+  held.
 - Snoop responder that answers absent lines without the LLC, and a
   back-invalidation engine with 4 slots of 64 lines for inclusive victims and
   sweeps.
@@ -77,7 +83,7 @@ the sockets named in the region's sharer vector.
   by `make lint`.
 
 The specification is `doc/interface.rst`. The design review table is in
-`doc/design_review.rst`, the microarchitecture notes in
+`doc/design_review.rst`, the microarchitecture notes and the layout in
 `doc/microarchitecture.rst`, the protocol models in `doc/protocol_model.rst`,
 the testbenches, coverage, formal proofs and netlist checks in
 `doc/verification.rst` and `doc/verification_units.rst`, and the planted
@@ -89,195 +95,127 @@ faults in `doc/mutants.rst`.
 make lint test elab coverage formal mutants planted
 ```
 
-This is the command that CI runs. `make lint` runs Verilator `-Wall` and
-slang on the design, slang on every bench and the register-header check.
-`make test` runs every test of `dv/tests/tests.txt` on its fixed seed under
-the team simulator, and `make elab` runs the synthesis lint. `make coverage`
-runs the same list under Verilator with line, branch and cover-point
-coverage, and fails below 90% of lines or branches in any unit or overall,
-or on a cover point that no test hits. `make formal` runs the SymbiYosys
-proofs and fails on any proof that fails, times out or is undecided.
-`make mutants` runs the planted one-line faults of `dv/mutants/mutants.tsv`
-that the tests catch, and `make planted` the deliberate test bugs.
+This is the command that CI runs (`.ci/run`, which first installs what it
+needs). `make lint` runs Verilator `-Wall` and slang on the design, slang on
+every bench and the register-header check. `make test` runs every row of
+`dv/tests/tests.txt` on its fixed seed under the team simulator, and
+`make elab` runs the synthesis lint. `make coverage` runs the same list under
+Verilator and fails below 90% of lines or branches in any unit, or on a cover
+point that no test hits. `make formal` runs the SymbiYosys proofs and fails on
+any proof that fails, times out or is undecided. `make mutants` runs the
+planted one-line faults of `dv/mutants/mutants.tsv` that the tests catch, and
+`make planted` the deliberate test bugs.
 
-The targets are measured by tests of the list and can be run alone with
+The targets are measured by rows of the list and can be run alone with
 `make latency`, `make throughput`, `make snoop_ratio` and `make mode_stop`.
-Outside CI, `make model` runs the protocol models, `make mutant_proofs` the
-equivalence proofs of the planted faults that no test can catch,
-`make formal_faults` the proofs against faulted copies, `make synth` the
-full-size synthesis, `make pnr` the layout of single units, and
-`make gates`, `make xreset` and `make equiv UNIT=...` the checks of the
-synthesized netlist. `make test SIM=verilator` runs the list under Verilator
-instead of the team simulator. The team's tools, and which step each one
-runs, are listed in `tools/README.rst`.
+Outside CI, `make model` runs the protocol models, `make synth` the full-size
+synthesis, `make pnr UNITS=...` the layout of single units, `make gates` and
+`make xreset` the checks of the synthesized netlist, `make equiv UNIT=...`
+(with `ROUTED=1` for a routed unit) the equivalence proofs, and
+`make mutant_proofs` and `make formal_faults` the proofs against planted
+faults. The team's tools, and which step each one runs, are listed in
+`tools/README.rst`.
 
-The CI command was not timed as a whole on this design. On a shared, loaded
-8-core machine the test list took about 50 minutes with six tests at a
-time, `make formal` 510 s with two proofs at a time, and `make coverage`
-1,510 s with seven tests at a time once the machine was quiet.
+On a clean clone with an empty HOME, `.ci/run` passed on this design in 38 minutes on an 8-core machine that was also running layouts. Of that, `make coverage` took 10 minutes and `make formal` 12 (two proofs at a time). The run was not timed on a 2-core machine.
 
 ## Measured results
+
+Every figure below was measured on this design unless the row says
+otherwise.
 
 | Target | Specification | Measured | Make target |
 |---|---|---|---|
 | Local Private miss, `llc_req` handshake to `mem_req` valid | at most 6 cycles | 6 cycles | `make latency` |
-| Lookups per clock, 70% requests and 30% snoops, four sockets | at least 0.85 | 0.974 (seed 1) | `make throughput` |
-| Filtered snoops as a share of broadcast snoops, packet workload | at most 15% | 10.11% (seed 1) | `make snoop_ratio` |
-| Longest acceptance stop at a mode change, requests in 40% of cycles | at most 32 cycles | missed, 93 cycles at the way-mask reduction (seed 1) | `make mode_stop` |
+| Lookups per clock, 70% requests and 30% snoops, four sockets | at least 0.85 | 0.969 (seed 1) | `make throughput` |
+| Filtered snoops as a share of broadcast snoops, packet workload | at most 15% | 10.14% (seed 1) | `make snoop_ratio` |
+| Longest acceptance stop at a mode change, requests in 40% of cycles | at most 32 cycles | 20 cycles, at the way-mask reduction (seed 1) | `make mode_stop` |
 | Longest acceptance stop at a mode change, requests in 16% of cycles | at most 32 cycles | 0 cycles (seed 1) | `make mode_stop` |
-| Clock, ASAP7 slow corner | 600 MHz (1,667 ps) | missed, worst setup slack -285.9 ps (worst of seeds 0 and 1) | `make synth` |
-| Line and branch coverage of the RTL | at least 90% per unit | 99.8% of lines and 99.3% of branches, lowest unit `aeg_lnk` 98.6% and 97.9% | `make coverage` |
+| Clock, synthesis layout estimate of the full design | 600 MHz (1,667 ps) | met, 8 ps and 52 ps to spare (seeds 0 and 1) | `make synth` |
+| Clock, routed units at WC and BC | no negative setup or hold slack | met by 7 of the 8 units (table below), missed by `aeg_rqt` (known issues) | `make pnr` |
+| Line and branch coverage of the RTL | at least 90% per unit | 99.8% of lines and 99.6% of branches, lowest unit `aeg_lnk` 98.6% and 97.9%, all 34 cover points hit | `make coverage` |
 
 The request rate of the packet workload is the test's own choice, because
-the specification gives none, and `doc/verification.rst` derives the 16% rate
+the specification gives none, and `doc/verification.rst` derives the 16% row
 from the filter's one op per clock.
 
-`make synth` synthesizes the full-size bridge once per seed (seeds 0 and 1
-for the figures below, `SYNTH_SEEDS`) and reports the worst of the runs. For
-the same sources and seed the result is the same at any thread count or file
-order, but a different seed, or any change of text, moves the figures of
-unchanged units by up to about 140 ps, so closure is judged on the worst
-seed. Slacks are taken with ideal clocks and fan-out wire loads. The two runs
-gave 483,026 and 483,102 cells and a total negative slack of -63,240.7 ps
-(seed 0) and -17,759.0 ps (seed 1).
+`make synth` synthesizes the full-size bridge at the slow corner once per
+seed and fails when the tool's layout estimate of any seed (wires, clock tree
+and port buffers) is negative. Its pre-repair slacks, with ideal clocks and no
+buffering of large fan-out nets, are only a guide to where paths are long.
+The two runs gave 492,783 and 490,049 cells.
 
-| Unit | Worst setup slack (ps) | Seed | Other seed (ps) | Total negative slack, worst seed (ps) | Cells |
-|---|---|---|---|---|---|
-| `aeg_hom` | -285.9 | 0 | -82.5 | -16,938.4 | 64,144 |
-| `aeg_rqt` | -187.2 | 1 | -139.2 | -10,326.6 | 180,309 |
-| `aeg_rfa` | -183.1 | 0 | -44.3 | -35,912.4 | 95,151 |
-| `aeg_lnk` | -45.9 | 1 | -43.6 | -508.8 | 98,406 |
-| `aeg_snp` | -15.2 | 1 | 36.7 | -121.9 | 24,453 |
-| `aeg_biv` | 10.8 | 0 | 52.6 | 0 | 15,600 |
-| `aeg_rse` | 99.0 | 1 | 181.1 | 0 | 2,145 |
-| `aeg_cfg` | 213.0 | 0 | 221.2 | 0 | 2,123 |
-| top-level glue | | | | | 243 |
+| Unit | Pre-repair worst setup slack (ps), worst of seeds 0 and 1 | Seed | Path |
+|---|---|---|---|
+| `aeg_hom` | -136.3 | 1 | `mem_rsp_tag` input into the line buffer write address (seed 0: -132.3, serialization pick into its priority) |
+| `aeg_lnk` | -87.2 | 0 | local writeback queue room through the home's ready into a receive queue count |
+| `aeg_rqt` | -71.5 | 0 | free-tracker set into the fixed-pending flag |
+| `aeg_biv` | -69.4 | 0 | sweep's read-valid register into its in-flight flags (`aeg_biv` did not change) |
+| `aeg_rfa` | -46.9 | 0 | reservation live bits into the registered waiter key |
+| `aeg_snp` | 32.1 | 0 | met |
+| `aeg_rse` | 122.2 | 1 | met |
+| `aeg_cfg` | 169.3 | 0 | met |
 
-`make coverage` ran the whole list (177 rows) under Verilator on this design
-with seven tests at a time in 1,510 s, builds included. Every row gave the
-same verdict as under the team simulator, and all 31 cover points of the test
-plan were hit.
-
-| Unit | Lines | Branches |
-|---|---|---|
-| `aeg_biv` | 224 of 224 | 84 of 84 |
-| `aeg_cfg` | 201 of 201 | 87 of 87 |
-| `aeg_hom` | 519 of 519 | 240 of 242 |
-| `aeg_lnk` | 417 of 423 | 188 of 192 |
-| `aeg_rfa` | 694 of 694 | 232 of 235 |
-| `aeg_rqt` | 750 of 750 | 357 of 357 |
-| `aeg_rse` | 88 of 88 | 33 of 33 |
-| `aeg_snp` | 199 of 199 | 100 of 100 |
-| library and include files | 68 of 68 | 22 of 22 |
-
-`make formal` proves nine properties of the link queues, credit counters, blocked-line
-order, tracker pool and filter arbiter with SymbiYosys, each also run as a
-concurrent assertion in every simulation. Seven proofs are unbounded, and the
-tracker pool (8 cycles) and the arbiter (26 cycles) are bounded. All nine
-passed on this design, and `make formal_faults` catches the seven faults that
-it plants in copies of the proved modules (`doc/verification.rst`).
-
-The layout flow (`make pnr`) takes single units through synthesis and place
-and route under the stock OpenROAD flow scripts for ASAP7 at 600 MHz, from one
+The layout flow (`make pnr`) takes one unit at a time from one
 configuration (`syn/pnr/config.mk`) and one constraint file
-(`syn/pnr/unit.sdc`), because the whole bridge is about 460,000 cells. The
-four smaller units have been run. Each was routed with no DRC violation and
-no negative setup or hold slack at the slow (WC) and fast (BC) corners.
+(`syn/pnr/unit.sdc`), because the whole bridge of about 490,000 cells did not
+reach routing in one run. Each unit below was laid out on this design and
+routed with no DRC violation and no unrouted net.
 
-| Unit | Cells | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Unrouted |
-|---|---|---|---|---|---|---|---|---|
-| `aeg_cfg` | 2,974 | 440.6 | 311.3 | 33.1 | 604.8 | 17.9 | 0 | 0 |
-| `aeg_rse` | 5,208 | 535.2 | 238.7 | 0.0 | 672.7 | 0.0 | 0 | 0 |
-| `aeg_snp` | 42,512 | 6,747.8 | 137.0 | 56.7 | 629.8 | 12.9 | 0 | 0 |
-| `aeg_biv` | 17,789 | 2,310.7 | 299.0 | 18.5 | 690.1 | 8.1 | 0 | 0 |
+| Unit | Cells | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) |
+|---|---|---|---|---|---|
+| `aeg_cfg` | 2,980 | 311.8 | 29.1 | 610.1 | 14.4 |
+| `aeg_rse` | 5,208 | 238.7 | 0.0 | 672.7 | 0.0 |
+| `aeg_snp` | 42,512 | 137.0 | 56.7 | 629.8 | 12.9 |
+| `aeg_biv` | 17,682 | 315.7 | 18.5 | 703.9 | 9.6 |
+| `aeg_hom` | 96,984 | 72.1 | 23.8 | 639.4 | 14.8 |
+| `aeg_rfa` | 134,051 | 8.8 | 25.4 | 628.2 | 14.6 |
+| `aeg_lnk` | 159,594 | 156.8 | 57.3 | 631.7 | 25.8 |
+| `aeg_rqt` | no passing layout (known issues) | | | | |
 
-`aeg_cfg` and `aeg_biv` were laid out before the last change to `aeg_snp`.
-On the netlist of `make synth`, the gate-level run of `top/random_2s` (seed
-1, 200 requests per socket, `make gates`) passed with every fill, snoop set
-and memory line checked, and `make xreset` found every valid, ready, `irq`,
-`pready` and `pslverr` output known in each of the 400 cycles after a reset
-from unknown values. Both ran on a netlist of the design before this
-release's RTL changes. The equivalence checker proved every unit but
-`aeg_rqt` equal to its RTL when the unit is synthesized alone
-(`make equiv STAGES=1`), and no unit cut from the full netlist.
+The equivalence checker proved the routed netlists of the seven units above
+equal to their RTL (`make equiv UNIT=... ROUTED=1`). On the seed 0 netlist of
+`make synth`, `make gates` (a four-state run of `top/random_2s` seed 1 with
+200 reads per socket, every fill, snoop set and memory line checked) and
+`make xreset` (every valid, ready, `irq`, `pready` and `pslverr` output known
+once reset is released from unknown values) passed.
+
+`make formal` runs 13 SymbiYosys proofs of the link queues, credit counters,
+blocked-line order, tracker pools and tracker-id reuse, the filter arbiter and
+the row seen by every filter op, each also a concurrent assertion in every
+simulation. Ten are unbounded. The tracker pool (8 cycles), the arbiter (26)
+and the filter row from the end of initialization (12) are bounded. All 13 passed on this design in CI.
+`make formal_faults` caught the planted faults of `hom_id`, `rqt_id` and
+`rqt_pool` on this design and that of `rfa_row_walk` on the design before
+the last reservation changes, and the other faults were not rerun
+(`doc/verification.rst`). `make mutants` catches 27 of the 30 planted faults, and the other three are proved unable to change the bridge's behaviour by `make mutant_proofs`, which was not run on this design.
+
+The protocol models (`make model`) passed on this design with every
+counterexample switch found, including the early memory read and the set
+reservations. On a loaded machine `msg_race` needs more than its 300 s limit
+and passed alone in 173 s.
+
+The design is not named as a release, because `aeg_rqt` has no passing
+layout (known issues).
 
 ## Known issues
 
-- Timing: `make synth` misses 600 MHz at the slow corner in `aeg_hom`,
-  `aeg_rqt`, `aeg_rfa`, `aeg_lnk` and `aeg_snp` (table above). The paths
-  left on the units' own runs are the home's writeback tracker fields, still
-  written in the cycle of the late local arrival, the requester's response
-  pick into its pick register and tracker state through picks, the
-  reservation waiter queue, whose searches fan out to all 112 records, and in
-  `aeg_lnk` a path from the link's transmit room through the requester's
-  request pick and the local queue into the home and back through the home's
-  ready into a receive queue count. The home's early memory read took the
-  blocked-line search off the `mem_req` path, and the requester's writeback
-  search, fill pick and buffer read address are now registered, but the
-  figures of the changed units moved with the seed as much as with the
-  changes.
-- The mode-change target is missed at a request rate of 40% of cycles. The
-  way-mask reduction stopped `llc_req` for 93 cycles on seed 1 (44 at the
-  filter enable on the filter changes alone, 76 before them), and a stop of
-  24 cycles also occurs outside the mode-change windows. In the longest stop
-  every read tracker of the stopped bridge waits for a home, and every read
-  tracker of those homes waits to send or collect snoops, so the homes send
-  snoops more slowly than the broadcast and learning reads arrive. At 16% no
-  mode change stops `llc_req` (`perf/mode_stop_carried`).
-- While ops wait, the filter pipeline is idle in 3.5% to 5.0% of cycles in
-  filtered mode and 1.4% to 1.5% in broadcast mode of `perf/snoop_ratio`,
-  mostly from the same-set hold and full bank write buffers, which are part
-  of the design.
-- The waiting bound of a pinned set does not cover a read that waits only for
-  a back-invalidation slot without a pin, because slot priority goes to
-  reservation holders only, and it leaves out the wait of the reservation
-  resolver for a cycle with no record or reservation change, which the design
-  does not bound. The check in `top/pin_progress` assumes 64 cycles for
-  CompAck and the probe merge and a re-entry time of 256 + 17(n + 1) cycles,
-  which are not measured at the ports.
-- A read that arrives at a held line through an idle memory port reads memory
-  twice (about 4% of reads in the home's random unit tests), because the early
-  read is sent before the line search is known.
-- Fills, CompAck and writeback-search answers each take one cycle more than
-  before, from the pick registers added for timing.
-- `REQ_EN` resets to 1, so a socket that is reset alone accepts reads before
-  the other sockets have added it back. The join procedure of the
-  specification assumes software holds them off.
-- The event counters for lookups, hits, allocations and victims are checked
-  exactly only in the directed sequences of `top/counters_exact`, and against
-  bounds and sums under random traffic in `top/counters`.
-- A receive port unpacks one message per cycle, so a header flit with three
-  messages holds the port for three cycles.
-- The protocol models predate the reservation passing and the home's early
-  memory read, which neither models, and they leave out set reservations
-  (`doc/protocol_model.rst`). `make model` was not run on this design. In the
-  last run, on a heavily loaded machine, `msg_race` and `msg_leave` reached
-  the 300 s limit and passed when run on their own.
-- Mutant row 20 (the snoop responder's parked writeback search) survives.
-  The writeback-search ready was never low in any test, including
-  `top/search_backpressure`, which now holds the links into socket 0 from the
-  ports instead of forcing a ready. Rows 6, 7 and 22 cannot change the
-  bridge's behaviour and are proved equivalent by `make mutant_proofs`, which
-  runs outside CI and was not run on this design.
-- No test reaches a snoop held at the LLC port behind a presented WbDirty or
-  EvictClean, because the bridge never refused an eviction in any run.
-- `top/mask_random` decides its verdict from the filter result bus inside the
-  bridge, and the target bench reads the filter op channels, `rqt_cancel_p1`
-  and `cfg_epoch`, none of which the specification lists as an observation
-  point (`doc/verification.rst`).
-- Two of the formal proofs are bounded (the tracker pool at 8 cycles and the
-  filter arbiter at 26). Tracker-id reuse at the requester and the home, the
-  row seen by each filter op and the release order of blocked lines are
-  checked by assertions in simulation only.
-- The netlist of `make synth` cannot yet be proved equal to the RTL unit by
-  unit, because synthesis optimizes across unit boundaries (extra and dropped
-  unit ports). Every unit but `aeg_rqt` was proved equal when synthesized
-  alone. The gate-level test and the reset check ran on a netlist of the
-  design before this release's timing changes, and the gate-level build needs
-  about 4 GB of memory.
-- Layout has been run on `aeg_cfg`, `aeg_rse`, `aeg_snp` and `aeg_biv` only.
-  `aeg_rse` meets hold with no margin at both corners. The port budgets of
-  single units do not cover paths that cross three or more units, so the
-  full-size `make synth` remains the check for those.
-- On a heavily loaded machine `perf/snoop_ratio`, `top/wait_pins_nothing`
-  and `top/random_races_3s` seed 1 need more than the 600 s limit per test.
+- Layout: `aeg_rqt` has no passing layout after three runs of `make pnr UNITS=aeg_rqt` on the design before this release's RTL changes, and was not laid out on this design. At 40% utilization and density 0.60 hold repair stopped at -413 ps on the writeback hold register that `llc_wb_data` loads directly, and a rerun at the same settings ended with 1,624 router DRC violations. At 30% and 0.45 timing was met but the router left 1,900 DRC violations. The unit constraints count minimum input delays from the clock port, while the unit's clock tree adds 273 to 518 ps, so input paths need hundreds of picoseconds of hold padding in a crowded floorplan. The release is therefore not named.
+- The whole bridge in one layout run (`make pnr UNITS=aeg_top`) had not reached routing after 37 minutes, because hold repair on input paths did not converge for the same reason. Paths between units are timed only by the layout estimate of `make synth`.
+- Hold repair inserted buffers for 13.5% of the area of `aeg_lnk` on the previous design, for the same reason. How many sit on input paths was not counted.
+- The local request still crosses three units in one cycle (the link's local queue room register, the requester's request pick and the home's arrival pick). It now ends in the home's arrival stage registers, with positive pre-repair slack on seeds 0 and 1. Registering it between the units would cost a cycle of the 6-cycle latency limit.
+- `aeg_lnk` misses its pre-repair figure by up to 87.2 ps from the local queue room registers through the home's ready into the receive queue counts, because that ready depends on the local valid of the same cycle. `aeg_hom`, `aeg_rqt`, `aeg_biv` and `aeg_rfa` also miss their pre-repair figures (table above), while the layout estimate of the whole design meets the clock.
+- The mode-change stop meets its target with 20 of 32 cycles on seed 1 only. The limit is now the links' snoop credits (16 per remote socket over a loop of at least 160 cycles), not the home.
+- While an overdue set-reservation resolution holds the filter (after 16 cycles due, until it is made or nothing is left to resolve), no op channel is ready. In `rfa/random_starve` this took 10 to 77 cycles in about 30,000.
+- A read that arrives at a held line through an idle memory port reads memory twice (about 4% of reads in the home's random unit tests), because the early read is sent before the line search is known.
+- Fills, probe merges, replays and lookups of trackers that were not offered at acceptance each take one cycle more, and a read's first snoop leaves one cycle later, from the grant and pick registers added for timing.
+- While ops wait, the filter pipeline is idle in 3.2% to 5.4% of cycles in filtered mode and 1.2% to 1.4% in broadcast mode of `perf/snoop_ratio`, from the same-set hold and full bank write buffers, which are part of the design.
+- `REQ_EN` resets to 1, so a socket that is reset alone accepts reads before the other sockets have added it back. The join procedure of the specification assumes software holds them off.
+- The event counters for lookups, hits, allocations and victims are checked exactly only in the directed sequences of `top/counters_exact`, and against bounds and sums under random traffic in `top/counters`.
+- A receive port unpacks one message per cycle, so a header flit with three messages holds the port for three cycles.
+- Protocol models: the memory-port run models one read in flight, and the reservation run one set, one way, one reservation and three trackers, with no snoops, evictions or sweeps and its drain check off (`doc/protocol_model.rst`). `make model` takes over an hour on a loaded machine. Counterexample MC-16 (a holder given a reservation by a resolution is woken only by the reservation wake) has no top-level test, because the 256-cycle re-entry turns it into a delay that the ports cannot tell from waiting. `top/mc12_early_read` and `top/mc15_rsv_order` were not shown to fail on a faulted copy.
+- Formal: three proofs are bounded (the tracker pool at 8 cycles, the filter arbiter at 26, the filter row from the end of initialization at 12). The requester's id-reuse proof runs at 4 trackers and assumes that only valid trackers retire, and that rule and the release order of blocked lines are checked in simulation only. The filter row proofs cover rows with one free bit per 48-bit compare chunk and assume the state engine leaves an unwritten row unchanged, which a checker asserts in simulation.
+- `top/pin_progress` measures the CompAck term of its bound on the link, but takes the probe-merge and re-entry terms from the specification, because neither is visible at the ports.
+- Observation points: `top/search_refused` requires a refused writeback search and reads `snp_wbq_valid` and `rqt_wbq_ready` inside the bridge, `top/mask_random` decides its verdict from the filter result bus, and the target bench reads the filter op channels, `rqt_cancel_p1` and `cfg_epoch`. The specification lists none of these as an observation point.
+- Mutant rows 6, 7 and 22 cannot change the bridge's behaviour and are proved equivalent by `make mutant_proofs`, which runs outside CI and was not run on this design.
+- The netlist of `make synth` cannot be proved equal to the RTL unit by unit, because synthesis optimizes across unit boundaries. The routed netlists of single units are proved instead, and `aeg_rqt` has none.
+
