@@ -17,6 +17,7 @@ prep -top fv_hom_blt
 [files]
 aeg_hom_blt.v ../../rtl/hom/aeg_hom_blt.v
 aeg_hom_blt_sva.sv ../../rtl/hom/aeg_hom_blt_sva.sv
+aeg_prefix.vh ../../rtl/include/aeg_prefix.vh
 hom_blt.sv
 
 # the table keeps two line bits, because the harness offers four lines

@@ -42,6 +42,7 @@ module aeg_hom_arv (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam RD_N = AEG_HOM_RD_N;
+  localparam N = RD_N;
   localparam WB_N = AEG_HOM_WB_N;
   localparam TRK_W = AEG_HOM_W;
   localparam WB_W = 4;
@@ -141,17 +142,13 @@ module aeg_hom_arv (
   assign rd_soc  = rd_msg[AEG_MSG_SOC_LSB+:SRC_W];
   assign rd_sset = rd_msg[AEG_MSG_SET_LSB+:SRC_N];
 
-  // lowest set bit, log depth
+  `include "aeg_prefix.vh"
+
+  // lowest set bit
   function [RD_N-1:0] first_of;
     input [RD_N-1:0] vec;
-    integer d;
-    reg [RD_N-1:0] acc;
     begin
-      acc = vec;
-      for (d = 1; d < RD_N; d = d + d) begin
-        acc = acc | (acc << d);
-      end
-      first_of = vec & ~(acc << 1);
+      first_of = vec & ~below(vec);
     end
   endfunction
 

@@ -52,6 +52,7 @@ module aeg_hom_blt (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam BLT_N = AEG_BLT_N;
+  localparam N = BLT_N;
   localparam WB_N = AEG_HOM_WB_N;
   localparam HLD_N = BLT_N + WB_N;
   localparam LINE_W = AEG_LINE_W;
@@ -116,18 +117,7 @@ module aeg_hom_blt (
   // arrival, so the late local request drives no entry state. the entry
   // taken in that cycle counts as used for the next arrival, from a
   // registered one-hot, so no decode sits in front of the pick.
-  function [BLT_N-1:0] below;
-    input [BLT_N-1:0] vec;
-    integer d;
-    reg [BLT_N-1:0] acc;
-    begin
-      acc = vec;
-      for (d = 1; d < BLT_N; d = d + d) begin
-        acc = acc | (acc << d);
-      end
-      below = acc << 1;
-    end
-  endfunction
+  `include "aeg_prefix.vh"
 
   reg [BLT_N-1:0] new_hot_q;
   wire [BLT_N-1:0] blt_free = ~blt_valid_q & ~(new_hot_q & {BLT_N{new_valid_q}});
