@@ -7,16 +7,21 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # port budgets
 # every partner launches from and captures into a register with at most a
 # few gates beside it, so 400 ps is left outside and 1267 ps inside. the
-# 50 ps minimum is the partner's shortest clock to output less clock skew,
-# which holds the input and output registers at the fast corner.
+# partner's clock reaches its register within 50 ps of the bridge's own
+# registers, its shortest clock to output is 60 ps and its input keeps at
+# least 50 ps ahead of its register, so an input changes no earlier than
+# 10 ps after the edge and an output may change from the edge on. the clock
+# is ideal here, so the edge at the port and at the registers is the same.
 set port_delay_max 400
-set port_delay_min 50
+set skew_allowance 50
+set port_input_min [expr {60 - $skew_allowance}]
+set port_output_min [expr {50 - $skew_allowance}]
 
 set data_inputs [all_inputs -no_clocks]
 set_input_delay -clock clk -max $port_delay_max $data_inputs
-set_input_delay -clock clk -min $port_delay_min $data_inputs
+set_input_delay -clock clk -min $port_input_min $data_inputs
 set_output_delay -clock clk -max $port_delay_max [all_outputs]
-set_output_delay -clock clk -min $port_delay_min [all_outputs]
+set_output_delay -clock clk -min $port_output_min [all_outputs]
 
 # asynchronous reset
 # rst_n drives only the clear pins of the two-stage reset synchronizer. it

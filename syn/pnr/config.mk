@@ -36,5 +36,10 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export PRE_FLOORPLAN_TCL = $(AEG_HOME)/syn/pnr/data_pins_only.tcl
 export POST_FLOORPLAN_TCL = $(AEG_HOME)/syn/pnr/all_pins.tcl
 
-# slack by corner and unrouted nets for the summary
+# ports are timed from a register in the middle of the clock tree once the tree exists, so
+# the clock tree step's repair runs in that hook after the delays are set again
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(AEG_HOME)/syn/pnr/port_reference.tcl
+
+# slack by corner, unrouted nets and hold buffers for the summary
 export POST_FINAL_REPORT_TCL = $(AEG_HOME)/syn/pnr/unit_report.tcl

@@ -5,7 +5,7 @@ import sys
 from pathlib import Path
 
 COLUMNS = ("unit", "cells", "area_um2", "util", "setup_wc", "hold_wc", "setup_bc", "hold_bc",
-           "drc", "unrouted")
+           "drc", "unrouted", "hold_bufs", "ref_wc", "ref_bc")
 
 
 def unit_row(base, unit):
@@ -15,14 +15,36 @@ def unit_row(base, unit):
     route = json.loads((logs / "5_2_route.json").read_text())
     corners = {}
     unrouted = None
+    hold_buffers = None
     for line in (reports / "6_unit.rpt").read_text().splitlines():
         words = line.split()
         if words[:1] == ["corner"]:
-            corners[words[1]] = (float(words[3]), float(words[5]))
+            corners[words[1]] = (words[3], words[5])
         elif words[:1] == ["unrouted"]:
             unrouted = int(words[1])
-    if set(corners) != {"WC", "BC"} or unrouted is None:
-        raise KeyError("6_unit.rpt lacks a corner or the unrouted count")
+        elif words[:1] == ["hold_buffers"]:
+            hold_buffers = int(words[1])
+    if set(corners) != {"WC", "BC"} or unrouted is None or hold_buffers is None:
+        raise KeyError("6_unit.rpt lacks a corner, the unrouted count or the hold buffers")
+
+    # port reference register of the clock tree step, none in a unit without registers
+    reference = {"registers": None, "ref_wc": "-", "ref_bc": "-"}
+    for line in (reports / "4_port_reference.rpt").read_text().splitlines():
+        words = line.split()
+        if words[:1] == ["registers"]:
+            reference["registers"] = int(words[1])
+        elif words[:1] == ["reference"]:
+            reference["ref_wc"] = words[3]
+            reference["ref_bc"] = words[5]
+    if reference["registers"] is None or (reference["registers"] and reference["ref_wc"] == "-"):
+        raise KeyError("4_port_reference.rpt lacks the register count or the reference")
+
+    # no hold path is expected only in a unit without registers
+    slacks = {}
+    for corner, (setup, hold) in corners.items():
+        if setup == "none" or (hold == "none" and reference["registers"]):
+            raise ValueError(f"no timed path at {corner}")
+        slacks[corner] = (float(setup), None if hold == "none" else float(hold))
     cells = (finish["finish__design__instance__count__stdcell"] +
              finish["finish__design__instance__count__macros"])
     return {
@@ -30,12 +52,15 @@ def unit_row(base, unit):
         "cells": cells,
         "area_um2": round(finish["finish__design__instance__area"], 1),
         "util": round(finish["finish__design__instance__utilization"], 3),
-        "setup_wc": corners["WC"][0],
-        "hold_wc": corners["WC"][1],
-        "setup_bc": corners["BC"][0],
-        "hold_bc": corners["BC"][1],
+        "setup_wc": slacks["WC"][0],
+        "hold_wc": slacks["WC"][1],
+        "setup_bc": slacks["BC"][0],
+        "hold_bc": slacks["BC"][1],
         "drc": route["detailedroute__route__drc_errors"],
         "unrouted": unrouted,
+        "hold_bufs": hold_buffers,
+        "ref_wc": reference["ref_wc"],
+        "ref_bc": reference["ref_bc"],
     }
 
 
@@ -50,10 +75,12 @@ def main():
             print(f"{unit}: missing report or section ({error})", file=sys.stderr)
             failed = True
             continue
+        slacks = [row[column] for column in ("setup_wc", "hold_wc", "setup_bc", "hold_bc")]
         met = (row["drc"] == 0 and row["unrouted"] == 0 and
-               min(row["setup_wc"], row["hold_wc"], row["setup_bc"], row["hold_bc"]) >= 0)
+               min(slack for slack in slacks if slack is not None) >= 0)
         failed = failed or not met
-        rows.append([str(row[column]) for column in COLUMNS] + ["met" if met else "failed"])
+        cells = ["none" if row[column] is None else str(row[column]) for column in COLUMNS]
+        rows.append(cells + ["met" if met else "failed"])
     table = [list(COLUMNS) + ["verdict"]] + rows
     widths = [max(len(line[i]) for line in table) for i in range(len(table[0]))]
     for line in table:
