@@ -184,10 +184,8 @@ blocked-line order, tracker pools and tracker-id reuse, the filter arbiter and
 the row seen by every filter op, each also a concurrent assertion in every
 simulation. Ten are unbounded. The tracker pool (8 cycles), the arbiter (26)
 and the filter row from the end of initialization (12) are bounded. All 13 passed on this design in CI.
-`make formal_faults` caught the planted faults of `hom_id`, `rqt_id` and
-`rqt_pool` on this design and that of `rfa_row_walk` on the design before
-the last reservation changes, and the other faults were not rerun
-(`doc/verification.rst`). `make mutants` catches 27 of the 30 planted faults, and the other three are proved unable to change the bridge's behaviour by `make mutant_proofs`, which was not run on this design.
+`make formal_faults` ran on this design, and each of the 13 proofs failed on
+its copy with a one-line fault (`doc/verification.rst`). `make mutants` catches 27 of the 30 planted faults, and `make mutant_proofs` proved on this design that the other three cannot change the bridge's behaviour (`doc/mutants.rst`).
 
 The protocol models (`make model`) passed on this design with every
 counterexample switch found, including the early memory read and the set
@@ -216,6 +214,6 @@ layout (known issues).
 - Formal: three proofs are bounded (the tracker pool at 8 cycles, the filter arbiter at 26, the filter row from the end of initialization at 12). The requester's id-reuse proof runs at 4 trackers and assumes that only valid trackers retire, and that rule and the release order of blocked lines are checked in simulation only. The filter row proofs cover rows with one free bit per 48-bit compare chunk and assume the state engine leaves an unwritten row unchanged, which a checker asserts in simulation.
 - `top/pin_progress` measures the CompAck term of its bound on the link, but takes the probe-merge and re-entry terms from the specification, because neither is visible at the ports.
 - Observation points: `top/search_refused` requires a refused writeback search and reads `snp_wbq_valid` and `rqt_wbq_ready` inside the bridge, `top/mask_random` decides its verdict from the filter result bus, and the target bench reads the filter op channels, `rqt_cancel_p1` and `cfg_epoch`. The specification lists none of these as an observation point.
-- Mutant rows 6, 7 and 22 cannot change the bridge's behaviour and are proved equivalent by `make mutant_proofs`, which runs outside CI and was not run on this design.
+- Mutant rows 6, 7 and 22 cannot change the bridge's behaviour, so no test catches them. `make mutant_proofs` proved them equivalent on this design, but it runs outside CI, as does `make formal_faults`, so a later RTL change is not checked by either until they are run again.
 - The netlist of `make synth` cannot be proved equal to the RTL unit by unit, because synthesis optimizes across unit boundaries. The routed netlists of single units are proved instead, and `aeg_rqt` has none.
 
