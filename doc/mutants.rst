@@ -168,3 +168,21 @@ the top-level testbench catch the faults the requirements name.
      - top/random_3s seed 1: the snoop-set check at the home's
        serialization point and the fill-value check fail, while the final
        memory comparison passes.
+   * - 2
+     - The home drops the memory answer of a discarded early read only when
+       the answer comes in the cycle that the discard is decided. A later
+       answer is kept, so a read that met its line held behind a writeback
+       is completed with the line as it was before the write.
+     - top/mc12_early_read seed 1: the fill-value check fails from cycle
+       2275, after the home's assertion on discarded answers
+       (``a_disc_no_fill``) at cycle 2139. The 14 top-level random tests of
+       the list fail on it as well.
+   * - 3
+     - A full set reservation refuses only the reads that miss, as a slot
+       reservation does. A read that hits the reserved set is let through
+       and is not recorded as a waiter, so it reaches the home ahead of the
+       holder or behind a later waiter.
+     - top/mc15_rsv_order seed 1: the home order check fails in all eight
+       trials, from cycle 2596. No assertion fires. The 14 top-level random
+       tests of the list pass on it, while ``rfa/reserve`` and the filter's
+       random unit tests fail.
