@@ -191,3 +191,16 @@ the top-level testbench catch the faults the requirements name.
        trials, from cycle 2596. No assertion fires. The 14 top-level random
        tests of the list pass on it, while ``rfa/reserve`` and the filter's
        random unit tests fail.
+   * - 4
+     - The P2 reservation compare reads the registered reservation table and
+       misses a reservation taken in P3 by the op one ahead. A read of the
+       set that enters P2 in the next cycle is let through. In a region that
+       has merged it hits, pins the way and reaches the home ahead of the
+       holder. In a region still waiting for its first merge it gets the
+       Retry of that wait instead, which makes no waiter record, and reaches
+       the home behind a later waiter.
+     - top/mc15_race seed 1: the home order check fails in the 12 sets
+       whose read c was taken on ``llc_req`` one or two cycles after b, from
+       cycle 2596, and passes in the 24 sets spaced 3 to 8 cycles. No
+       assertion fires. top/mc15_rsv_order seed 1 passes on it, and
+       ``rfa/random`` seeds 1 and 2 fail.

@@ -151,3 +151,97 @@
         end
         test_counts = $sformatf("ordered=%0d ", ordered);
       end
+
+      // one active way: the read c of the pinned region follows the taker b by 0 to 8 cycles
+      "mc15_race": begin
+        logic [31:0] status;
+        longint flip_at;
+        longint start;
+        int ordered;
+        int behind;
+        int spaced[int];
+        setup_system(2);
+        ev_on = 1;
+        steady_links(80);
+        pin_apply(0, 8'h01, flip_at);
+        start = cycle;
+        do apb_read(0, REG_STATUS, status); while (status[STATUS_SWEEP_BUSY] && cycle - start < 400_000);
+        if (status[STATUS_SWEEP_BUSY]) error("sweep to way mask 01 never finished on an idle system");
+        ordered = 0;
+        behind = 0;
+        for (int t = 0; t < 36; t++) begin
+          int gap;
+          bit known;
+          region_t r0;
+          region_t r1;
+          line_t a;
+          line_t b;
+          line_t c;
+          line_t d;
+          line_t pin;
+          ev_t req_b;
+          ev_t req_c;
+          ev_t ser_b;
+          ev_t ser_c;
+          ev_t ser_d;
+          gap = t / 4;
+          known = t % 2;
+          r0 = region_at(1, 700 + 4 * t);
+          r1 = r0 + 36'(1 << 10);
+          a = line_at(r0, 0);
+          b = line_at(r1, 0);
+          c = line_at(r0, 1);
+          d = line_at(r1, 1);
+
+          // a pins the way, or in a known region a second read of R0 pins it after a has merged
+          start = cycle;
+          push_read(0, a, 0);
+          pin = a;
+          if (known) begin
+            wait_filled(0, a, start);
+            drain("first read");
+            pin = line_at(r0, 2);
+            push_read(0, pin, 0);
+          end
+          wait_cycles(20);
+
+          // b takes the reservation, c follows b by the gap, d waits behind c
+          push_read(0, b, 0);
+          if (gap > 0) wait_cycles(gap);
+          push_read(0, c, (t / 2) % 2);
+          wait_cycles(4);
+          push_read(0, d, 0);
+          wait_filled(0, pin, start);
+          wait_filled(0, b, start);
+          wait_filled(0, c, start);
+          wait_filled(0, d, start);
+          drain("reserved set");
+
+          // the refusal does not show at the ports, so c counts as one op behind b when llc_req
+          // takes it one or two cycles after b
+          req_b = find_event(EV_LLC_REQ, 0, b, -1, start);
+          req_c = find_event(EV_LLC_REQ, 0, c, -1, start);
+          if (req_b.cycle < 0 || req_c.cycle < 0) error($sformatf("trial %0d: b or c never taken on llc_req", t));
+          else begin
+            int apart;
+            apart = int'(req_c.cycle - req_b.cycle);
+            if (spaced.exists(apart)) spaced[apart]++;
+            else spaced[apart] = 1;
+            if (apart == 1 || apart == 2) behind++;
+          end
+
+          ser_b = find_event(EV_SER, 0, b, -1, start);
+          ser_c = find_event(EV_SER, 0, c, -1, start);
+          ser_d = find_event(EV_SER, 0, d, -1, start);
+          if (ser_b.cycle < 0 || ser_c.cycle < 0 || ser_d.cycle < 0)
+            error($sformatf("trial %0d gap %0d: a read of the reserved set was never serialized", t, gap));
+          else if (ser_c.cycle < ser_b.cycle || ser_d.cycle < ser_c.cycle)
+            error($sformatf("trial %0d gap %0d known %0d: home order b=%0d c=%0d d=%0d, expected the holder first and then the waiters",
+                            t, gap, known, ser_b.cycle, ser_c.cycle, ser_d.cycle));
+          else ordered++;
+          check_inclusion($sformatf("trial %0d", t));
+        end
+        test_counts = $sformatf("ordered=%0d one_behind=%0d ", ordered, behind);
+        foreach (spaced[k]) test_counts = {test_counts, $sformatf("apart%0d=%0d ", k, spaced[k])};
+        if (behind == 0) error("c never taken on llc_req one or two cycles after b");
+      end
