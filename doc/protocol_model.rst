@@ -816,12 +816,11 @@ MC-16 (``NO_RSV_WAKE``, found). Holder with no wake.
 Socket 0 reads line a of R0, then 20 cycles later line b of R1 in the same set, 12 to 19 cycles
 later line c of R0 and 4 cycles later line d of R1, over eight sets. The read of b takes the
 reservation, and c, which would hit, and d are refused. The home must serialize b before c and
-c before d, and the reference model checks every fill. ``mc15_race`` makes the same checks with
-c taken on ``llc_req`` 1 to 8 cycles after b, four sets per spacing and half of them with R0
-already merged and pinned by a second read, and at a spacing of one or two cycles c reaches P2
-in the cycle after b takes the reservation in P3, which is the race itself. MC-16 has no
-top-level test, because the re-entry of the RTL turns it into a delay that the ports show only
-as time.
+c before d, and the reference model checks every fill. ``mc15_race`` makes the same checks over
+36 sets with c taken on ``llc_req`` 1 to 8 cycles after b, half of them with R0 already merged
+and pinned by a second read, and in the 12 sets spaced by one or two cycles c reaches P2 in the
+cycle after b takes the reservation in P3, which is the race itself. MC-16 has no top-level
+test, because the re-entry of the RTL turns it into a delay that the ports show only as time.
 
 Design review coverage
 ----------------------
