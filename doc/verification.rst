@@ -469,7 +469,10 @@ Tests
        in the third round) under traffic. After a round that removed ways,
        no filter holds an entry outside the mask. A mask may add and remove
        ways in one APPLY. At least one sweep result must report a pinned
-       entry in the conflict set.
+       entry in the conflict set. While none has, further rounds follow, up
+       to 13 in all, with all eight ways in every third round. On seed 108
+       no read held an entry outside the mask when the sweeps reached the
+       conflict set in any of the first five rounds.
    * - ``random_upgrade``
      - 3
      - ``random_3s`` with 500 reads per socket in each phase, where 20% of the

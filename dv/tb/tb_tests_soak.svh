@@ -271,16 +271,22 @@
 
   task automatic test_mask_random();
     int count;
+    int rounds;
     logic [7:0] mask;
     count = 4;
     setup_system(count);
     build_pools(count);
     soak_conflict_set = region_of(pool_conflict[0])[9:0];
     mask = 8'hff;
-    for (int r = 0; r < 5; r++) begin
+    rounds = 0;
+
+    // rounds go on past the fifth while no sweep has met a pinned entry in the conflict set,
+    // because on some seeds no read holds an entry outside the mask when the sweep gets there
+    for (int r = 0; r < 5 || (soak_swp_pinned_conflict == 0 && r < 13); r++) begin
       logic [7:0] next;
       bit sweep;
-      next = (r == 2) ? 8'hff : soak_mask();
+      rounds++;
+      next = (r % 3 == 2) ? 8'hff : soak_mask();
       sweep = (mask & ~next) != 0;
       if (sweep && (next & ~mask) != 0) soak_mixed_masks++;
       traffic_begin(count, 700);
@@ -300,8 +306,8 @@
     traffic_end(count, "restored");
     flush_all();
     check_memory(0);
-    test_counts = $sformatf("swept=%0d mixed=%0d sweep_pinned=%0d in_conflict_set=%0d ", soak_swept_masks,
-                            soak_mixed_masks, soak_swp_pinned, soak_swp_pinned_conflict);
+    test_counts = $sformatf("rounds=%0d swept=%0d mixed=%0d sweep_pinned=%0d in_conflict_set=%0d ", rounds,
+                            soak_swept_masks, soak_mixed_masks, soak_swp_pinned, soak_swp_pinned_conflict);
     if (soak_swept_masks == 0) error("no way mask was reduced");
     if (soak_swp_pinned_conflict == 0) error("no sweep met a pinned entry in the conflict set");
   endtask
