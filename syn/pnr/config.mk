@@ -28,8 +28,11 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
-# aeg_rse has 1,701 ports around a die of about 32 um a side, so pins take every track
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+# aeg_rse has 1,701 ports around a die of about 32 um a side, so pins take every track.
+# aeg_rqt and aeg_top, with 4,029 and 4,469 pins on dies of about 276 and 530 um a side,
+# keep them four tracks apart to leave the router room at the die edges
+AEG_PIN_TRACKS = $(if $(filter $(DESIGN_NAME),aeg_rqt aeg_top),4,1)
+export PLACE_PINS_ARGS = -min_distance $(AEG_PIN_TRACKS) -min_distance_in_tracks
 
 # the reset reaches every register on one net until placement buffers it, so the floorplan's
 # repair times data pins only
@@ -40,6 +43,10 @@ export POST_FLOORPLAN_TCL = $(AEG_HOME)/syn/pnr/all_pins.tcl
 # the clock tree step's repair runs in that hook after the delays are set again
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(AEG_HOME)/syn/pnr/port_reference.tcl
+
+# hold is repaired to 10 ps, because routing moves the slack of short paths at the fast corner
+# by a few picoseconds after the last repair
+export HOLD_SLACK_MARGIN = 10
 
 # slack by corner, unrouted nets and hold buffers for the summary
 export POST_FINAL_REPORT_TCL = $(AEG_HOME)/syn/pnr/unit_report.tcl
