@@ -967,75 +967,92 @@ reported bit is set at once.
 Layout
 ------
 
-The design is laid out one unit at a time (``make pnr``). The layout runs
-below were made on the design before the last changes to the home's snoop
-channels and arrival stage, the filter's set reservations and the
-requester's grant registers, called the previous design here, except where a
-run names this design. Each unit is
-synthesized alone from the shared sources with ``syn/pnr/unit.sdc`` and then
-placed and routed by the OpenROAD flow scripts for ASAP7 at 1,667 ps, with
-``syn/pnr/config.mk`` as the one configuration for every unit
-(``DESIGN_NAME`` names the unit). The units are ``aeg_cfg``, ``aeg_rse``,
-``aeg_snp``, ``aeg_biv``, ``aeg_lnk``, ``aeg_hom``, ``aeg_rfa`` and
-``aeg_rqt``, and the reset synchronizer and glue of ``aeg_top`` are not laid
-out on their own. Timing is repaired and reported at the slow corner (WC)
-and at the fast corner (BC).
+The design is laid out one unit at a time (``make pnr``), and once as a whole
+bridge. Each unit is synthesized alone from the shared sources with
+``syn/pnr/unit.sdc`` and then placed and routed by the OpenROAD flow scripts
+for ASAP7 at 1,667 ps, with ``syn/pnr/config.mk`` as the one configuration
+for every unit (``DESIGN_NAME`` names the unit). The units are ``aeg_cfg``,
+``aeg_rse``, ``aeg_snp``, ``aeg_biv``, ``aeg_lnk``, ``aeg_hom``, ``aeg_rfa``
+and ``aeg_rqt``, and the reset synchronizer and glue of ``aeg_top`` are laid
+out only in the whole-bridge run. Timing is repaired and reported at the
+slow corner (WC) and at the fast corner (BC), and hold is repaired to 10 ps
+of slack, because routing moves the hold slack of short paths at BC by a few
+picoseconds after the last repair.
 
-Ports that are also ports of ``aeg_top`` keep the budgets of the top-level
-constraints. Every other port faces another unit and gets the budget below.
-``aeg_rse`` has no clock, so its ports are timed against a clock of the same
-period that no pin carries.
+Port timing
+~~~~~~~~~~~
 
-.. list-table:: Port budgets of a unit (ps)
+Every port of a unit faces a register of a neighbouring unit or of a
+partner outside the bridge, and that register hangs on the same clock tree
+as the unit's own. It therefore launches and captures later than the clock
+port by about the tree's insertion delay, and it does so at each corner by
+that corner's insertion delay. Until the clock tree is built the clock is
+ideal, and the port delays count from the clock port. The clock tree step
+then picks the register whose clock arrives at the median of the unit's
+registers at WC (``syn/pnr/port_reference.tcl``), reads the constraints
+again so that every input and output delay counts from that register's
+clock pin (``-reference_pin``), and only then runs the timing repair that
+the flow's own clock tree step is told to skip. Every later step reads the
+constraints written after the clock tree, so the launch and capture on the
+far side of a port follow the reference register's arrival at WC and at BC
+alike. Counting the minimum delays from the clock port instead had asked for
+hundreds of picoseconds of hold padding on every short input path, because
+the trees reach the registers 90 to 750 ps after the port, and 1.7 to 2.0
+times later at WC than at BC, which no single fixed latency of a virtual clock
+can follow at both corners.
+
+.. list-table:: Port budgets of a unit, counted from the reference register (ps)
    :header-rows: 1
 
    * - Port
      - Maximum delay
      - Minimum delay
      - Reason
-   * - Port of ``aeg_top``
-     - 400
-     - 50
-     - as in the top-level constraints
    * - Input from another unit
      - 300
-     - 20
+     - -20
      - the neighbour launches from a register with a few gates behind it,
-       and its fastest clock to output at BC, about 30 ps, less 10 ps of
-       skew between the units bounds the earliest change
+       its fastest clock to output at BC is about 30 ps, and its clock may
+       come 50 ps before the reference register's
    * - Output to another unit
      - 300
-     - -20
-     - the neighbour captures into a register behind a few gates, and its
-       register holds its input up to 10 ps after a clock that may arrive
-       10 ps late
+     - -60
+     - the neighbour captures into a register behind a few gates, and that
+       register holds its input up to 10 ps after a clock that may come
+       50 ps after the reference register's
+   * - Input of ``aeg_top``
+     - 400
+     - 10
+     - the partner's shortest clock to output is 60 ps, less the same 50 ps
+       (interface specification, Clock and reset)
+   * - Output of ``aeg_top``
+     - 400
+     - 0
+     - the partner keeps 50 ps of wire and gates ahead of its register,
+       less the same 50 ps
    * - ``socket_id``, ``socket_present``
      - none
      - none
      - straps, no path starts there
 
-A path that passes through a unit therefore keeps 1,067 ps. The budgets do
-not add up to the full design for a path that crosses three or more units.
-Paths between units are timed only by the layout estimate of the full-size
-synthesis (``make synth``), which adds wires, the clock tree and port
-buffers to the synthesized netlist of ``aeg_top``. On this design the
-estimate met the clock with 8 and 52 ps to spare on seeds 0 and 1 (5, 74 and
-41 ps on seeds 0, 1 and 2 of the previous design),
-and ``make synth`` fails when the estimate of any seed is negative or
-missing.
-
-The whole bridge was also given to the flow in one run (``make pnr
-UNITS=aeg_top`` with three threads on the previous design, 481,995 cells and 44
-macros after synthesis). It was placed about 22 minutes after the start,
-synthesis included. The clock tree then had a latency of 323 to 600 ps and a
-skew of 276 ps. Setup repair after the clock tree left -93 ps at ``prdata``,
-and hold repair found 12,629 failing endpoints, the worst at -511 ps on a
-register of ``aeg_snp`` loaded straight from ``llc_snp_rsp_data``, whose
-minimum input delay of 50 ps counts from the clock port. In 20 passes the
-hold repair moved the worst endpoint by less than 1 ps, and the run was
-ended after 37 minutes with routing still ahead, at a peak resident size of
-5.5 GiB (synthesis and layout together). The unit-by-unit layout therefore
-stands.
+The maximum budgets are those of the earlier constraints, so a path that
+passes through a unit keeps 1,067 ps, and setup is not eased against a
+register on the far side at the reference register's latency. The 50 ps
+allowance on both sides of a border lets the reference registers of two
+neighbouring units sit up to 80 ps apart in the assembled clock (a 30 ps
+launch and a 10 ps hold less 100 ps), and the whole bridge's clock tree must
+keep them that close. A path from an input straight to an output has no hold
+check in the unit, because it lies between two neighbours whose own minimum
+budgets already cover it (at least 80 ps between the launch and the capture).
+``aeg_rse`` has no clock and no registers, so its ports are timed against a
+clock of the same period that no pin carries, and it has setup checks only.
+The budgets do not add up to the full design for a path that crosses three
+or more units. Such paths are timed by the whole-bridge layout below and by
+the layout estimate of the full-size synthesis (``make synth``), which adds
+wires, the clock tree and port buffers to the synthesized netlist of
+``aeg_top``. On this design the estimate met the clock with 8 and 52 ps to
+spare on seeds 0 and 1, and ``make synth`` fails when the estimate of any
+seed is negative or missing.
 
 Arrays of more than 4,096 bits are built from the PDK's macros through the
 RAM wrappers: the filter banks of ``aeg_rfa`` from twelve single-port
@@ -1046,44 +1063,24 @@ Liberty files added at both corners, a halo of 2 um and no GDS of their
 own. Until placement the reset reaches every register on one unbuffered
 net, so the repair in the floorplan step times data pins only, and the
 recovery and removal checks of the asynchronous resets count from placement
-on.
+on. Units with macros are placed at 40% utilization and the others at 50%,
+with a placement density of 0.60. Pins keep one routing track apart, except
+those of ``aeg_rqt``, which keep four.
 
-The clock trees of the larger units reach their registers 116 to 368 ps
-after the clock port (``aeg_hom``, ``aeg_rfa`` and ``aeg_lnk`` on the previous
-design), while the minimum input delays above count from the port. Hold
-repair after the clock tree found 2,874 failing endpoints in ``aeg_hom``,
-1,314 in ``aeg_rfa`` and 11,512 in ``aeg_lnk``, and inserted 9,167, 10,951
-and 24,282 hold buffers (13.5% of the area of ``aeg_lnk``). How many of
-these sit on paths from inputs was not counted.
-
-``aeg_rqt`` was laid out three times on the previous design (``make pnr UNITS=aeg_rqt``),
-and neither run passed. At 40% utilization and a density of 0.60 its clock
-tree reached the registers 273 to 518 ps after the port, and hold repair
-after the clock tree stopped at -413 ps on the line buffer's writeback hold
-register, which ``llc_wb_data`` loads with no logic in between. It had
-inserted 43,134 hold buffers (11.8% of the area) and reported the rows
-beside those paths as full. That run was ended in global routing after 16
-minutes, where repair had brought hold to -0.05 ps and setup to -8.1 ps at
-the output ``rqt_region_busy_p2``. A second run placed ``aeg_rqt`` at 30%
-utilization and a density of 0.45. Hold and setup were then met after the
-clock tree and in global routing (2.9 ps of setup slack at
-``rqt_region_busy_p2``), but the router left 1,900 DRC violations, nearly
-all spacing, end-of-line and short faults on M4 where pins are hemmed in by
-obstructions or supply wires, and the final extraction refused the layout
-for 249 shorts. That run took 18 minutes with a peak resident size of 4.3
-GiB. A third run at 40% and 0.60 reached the final report in 22 minutes,
-but the router left 1,624 DRC violations and the
-final extraction refused the layout for 128 faults. The configuration keeps
-40% and 0.60, and ``aeg_rqt`` has no passing layout on the previous
-design.
+Results
+~~~~~~~
 
 A unit passes when every net is routed, the router reports no DRC
 violation, and no setup or hold slack is negative at either corner.
 ``syn/pnr/report.py`` prints these figures from the flow's reports, with the
-cell count, area and utilization, and fails when a report or a figure is
-missing.
+cell count, area, utilization, the hold buffers left in the layout and the
+reference register's clock arrival at WC and BC, and fails when a report or
+a figure is missing. Every row below was laid out on this design with these
+constraints and this configuration, with two threads per unit (``make pnr
+UNITS=... NUM_CORES=2``), several units side by side on a shared 8-core
+machine, and the whole-bridge figures come from the same constraints.
 
-.. list-table:: Layout of single units on this design (``make pnr``, slack in ps)
+.. list-table:: Layout of single units (``make pnr``, slack and arrival in ps)
    :header-rows: 1
 
    * - Unit
@@ -1094,102 +1091,220 @@ missing.
      - Hold WC
      - Setup BC
      - Hold BC
-     - DRC
-     - Unrouted nets
+     - Hold buffers
+     - Reference WC
+     - Reference BC
    * - ``aeg_cfg``
-     - 2,980
-     - 440.6
-     - 0.566
-     - 311.77
-     - 29.08
-     - 610.05
-     - 14.37
-     - 0
-     - 0
+     - 2,970
+     - 438.3
+     - 0.563
+     - 312.66
+     - 26.12
+     - 607.79
+     - 8.92
+     - 134
+     - 92.6
+     - 46.7
    * - ``aeg_rse``
      - 5,208
      - 535.2
      - 0.687
      - 238.66
-     - 0.00
+     - none
      - 672.68
-     - 0.00
+     - none
      - 0
-     - 0
+     - none
+     - none
    * - ``aeg_snp``
-     - 42,512
-     - 6,747.8
-     - 0.511
-     - 137.00
-     - 56.67
-     - 629.75
-     - 12.85
-     - 0
-     - 0
+     - 34,079
+     - 5,939.1
+     - 0.450
+     - 380.23
+     - 19.08
+     - 729.10
+     - 9.54
+     - 1,595
+     - 276.2
+     - 146.3
    * - ``aeg_biv``
-     - 17,682
-     - 2,306.0
-     - 0.546
-     - 315.66
-     - 18.54
-     - 703.90
-     - 9.61
-     - 0
-     - 0
+     - 17,083
+     - 2,246.5
+     - 0.532
+     - 338.86
+     - 50.81
+     - 712.44
+     - 9.64
+     - 583
+     - 143.7
+     - 76.3
    * - ``aeg_hom``
-     - 96,984
-     - 13,923.6
-     - 0.463
-     - 72.14
-     - 23.79
-     - 639.44
-     - 14.78
-     - 0
-     - 0
-   * - ``aeg_rfa``
-     - 134,051
-     - 49,987.4
-     - 0.424
-     - 8.81
-     - 25.41
-     - 628.19
-     - 14.64
-     - 0
-     - 0
+     - 89,465
+     - 13,200.2
+     - 0.439
+     - 262.76
+     - 28.52
+     - 715.07
+     - 5.15
+     - 4,044
+     - 321.1
+     - 168.5
    * - ``aeg_lnk``
-     - 159,594
-     - 20,583.0
-     - 0.630
-     - 156.83
-     - 57.27
-     - 631.69
-     - 25.76
-     - 0
-     - 0
+     - 136,662
+     - 18,148.0
+     - 0.555
+     - 252.42
+     - 8.97
+     - 702.63
+     - 7.17
+     - 6,621
+     - 274.6
+     - 153.3
+   * - ``aeg_rfa``
+     - 123,847
+     - 49,030.9
+     - 0.416
+     - 174.11
+     - 39.76
+     - 658.59
+     - 13.50
+     - 3,452
+     - 431.7
+     - 230.3
 
-Cell counts include tap and tie cells and the macros, and exclude fillers.
-The areas of ``aeg_snp`` and ``aeg_hom`` include their eight
+Every unit in the table routed with no DRC violation and no unrouted net,
+and ``aeg_rqt`` has no passing layout (below). Cell
+counts include tap and tie cells and the macros, and exclude fillers. The
+areas of ``aeg_snp`` and ``aeg_hom`` include their eight
 ``fakeregfile_64x64``, and that of ``aeg_rfa`` its twelve
-``fakeram7_256x256``. Every row was laid out on this design with two
-threads (``make pnr UNITS=... NUM_CORES=2``), one unit at a time, on a shared
-machine. ``aeg_rse`` meets hold at both corners with no margin. On the
-previous design ``aeg_hom``, ``aeg_rfa`` and ``aeg_lnk`` gave 211.90, 77.18
-and 146.86 ps of setup slack at WC, with 85,051, 141,430 and 155,035 cells.
-``aeg_rqt`` was not laid out on this design.
+``fakeram7_256x256``. ``aeg_rse`` has no
+hold check, as said above, and no registers. The equivalence checker proved
+the routed netlist of every unit in the table equal to its RTL (``make equiv UNIT=...
+ROUTED=1``).
 
-.. list-table:: Run time and memory of the layouts on the previous design (``make pnr``, three threads)
+.. list-table:: Clock tree arrival at the registers (``make pnr``, ps after the clock port)
    :header-rows: 1
 
    * - Unit
-     - Time, synthesis to GDS (min)
-     - Peak resident size (GiB)
+     - Registers
+     - WC
+     - BC
+   * - ``aeg_cfg``
+     - 546
+     - 92.1 to 93.2
+     - 46.3 to 47.8
+   * - ``aeg_snp``
+     - 4,691
+     - 115.9 to 280.2
+     - 65.4 to 151.6
+   * - ``aeg_biv``
+     - 3,164
+     - 141.5 to 144.5
+     - 74.5 to 79.4
    * - ``aeg_hom``
-     - 8.2
-     - 1.3
-   * - ``aeg_rfa``
-     - 12.9
-     - 2.5
+     - 13,190
+     - 111.8 to 326.1
+     - 64.4 to 174.2
    * - ``aeg_lnk``
-     - 5.4
-     - 2.0
+     - 25,212
+     - 270.0 to 278.3
+     - 137.9 to 157.6
+   * - ``aeg_rfa``
+     - 19,253
+     - 186.4 to 437.9
+     - 134.5 to 249.4
+   * - ``aeg_rqt``
+     - 26,055
+     - 281.6 to 525.2
+     - 162.6 to 287.3
+   * - ``aeg_top`` (whole bridge)
+     - 90,523
+     - 468.1 to 736.0
+     - 260.4 to 452.0
 
+With the minimum delays counted from the clock port, hold repair on the
+design before the home's snoop channels, the filter's set reservations and
+the requester's grant registers inserted 9,167 hold buffers in ``aeg_hom``,
+10,951 in ``aeg_rfa``, 24,282 in ``aeg_lnk`` (13.5% of its area) and 43,134
+in ``aeg_rqt``, whose repair stopped at -413 ps. The table above has 4,044,
+3,452 and 6,621, and ``aeg_rqt`` 9,858 to 11,128 in runs that did not pass
+routing. Without the 10 ps hold margin, ``aeg_lnk``
+had ended 4.22 ps short of hold at BC on an input path after routing.
+
+.. list-table:: Run time and memory of the layouts (``make pnr``, two threads, shared machine)
+   :header-rows: 1
+
+   * - Unit
+     - Time, synthesis to final report (min)
+     - Peak resident size of the layout steps (MiB)
+   * - ``aeg_cfg``
+     - 6
+     - 389
+   * - ``aeg_rse``
+     - 8
+     - 403
+   * - ``aeg_snp``
+     - 16
+     - 709
+   * - ``aeg_biv``
+     - 17
+     - 453
+   * - ``aeg_hom``
+     - 26
+     - 1,502
+   * - ``aeg_lnk``
+     - 33
+     - 2,046
+   * - ``aeg_rfa``
+     - 25
+     - 2,475
+
+``aeg_rqt`` (240,003 cells after global routing, utilization 0.452) was laid
+out three times under these constraints, and none of the three layouts
+passed. Its clock tree reached the registers 281.6 to 525.2 ps after the
+port at WC and 162.6 to 287.3 ps at BC. Timing was met after the clock tree
+and after global routing in every run (at global routing, setup slack of
+103.5, 91.9 and 135.6 ps and hold slack of 7.4, 14.2 and 10.0 ps, with
+9,858, 11,128 and 8,217 hold buffers, against 43,134 and a hold repair stuck
+at -413 ps under the earlier constraints). The router did not close
+any of them. With pins one track apart and the hold margin at 0 it left 2,124
+DRC violations, with pins four tracks apart and the 10 ps margin 2,140, and
+with a macro halo of 10 um as well 2,331, nearly all spacing, end-of-line
+and short faults on M4, some against the supply wires. They lie around the
+sixteen ``fakeregfile_128x64`` of the line buffers, which the macro
+placement puts within a few micrometres of the left and right edges of the
+die, where the unit's pins also sit on M4, and each register file carries
+212 pins on M4 along one side. The first run reached the final report, where
+the extraction refused the layout for 252 faults, and the other two stopped
+after detailed routing with nets left unrouted, so none has a final timing
+report. The first run is the best, and the configuration keeps the settings
+of the second. Placing the register files away from the die edges, with
+their pins facing the core, is the next step and has not been tried. The
+second run took 42 minutes with two threads and a peak resident size of
+4.1 GiB in the layout steps.
+
+Whole bridge
+~~~~~~~~~~~~
+
+The whole bridge was given to the flow twice in one run each (``make pnr
+UNITS=aeg_top``, 495,528 cells and 44 macros after synthesis, 592,872 cells
+after global routing, a die of about 530 um a side). It is the only layout
+that times the paths between units, among them the local request that
+crosses the link, the requester and the home in one cycle. In both runs the
+clock tree reached the registers 468 to 752 ps after the port at WC and 260
+to 484 ps at BC, and timing was met after the clock tree and after global
+routing. The second run, with the configuration above and four threads,
+inserted 4,210 hold buffers after the clock tree and 8,234 after global
+routing, where the worst setup slack was 108.6 ps at WC and the worst hold
+slack 10.8 ps (the earlier constraints had left 12,629 failing hold
+endpoints that repair could not move). The first run, with pins one track
+apart and eight threads, gave 74.0 and 15.9 ps there. The router closed
+neither. The first run left 3,364 DRC violations and unrouted nets, and the
+second 2,795 violations with every net routed, nearly all on M4 at the
+bottom and top of the left die edge, where the macro placement packs the
+register files of ``aeg_rqt``, ``aeg_snp`` and ``aeg_hom`` 2 um apart along
+the edge, as in ``aeg_rqt`` alone. The final extraction refused the second
+layout for 30 faults, so the whole bridge has no signed-off timing. The
+second run took 51 minutes from synthesis to the final report with a peak
+resident size of 8.5 GiB, and the first 97 minutes on a heavily loaded
+machine with 9.7 GiB.

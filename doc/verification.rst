@@ -1692,9 +1692,11 @@ per socket on the seed 0 netlist of ``make synth`` in 114 s. The run lasted
 156 memory lines, with 6 replays and 17 back-invalidations. ``make xreset``
 passed on the same netlist, with 11 of its 12 outputs unknown ahead of reset.
 The routed netlists of ``aeg_cfg``, ``aeg_rse``, ``aeg_snp``, ``aeg_biv``,
-``aeg_hom``, ``aeg_rfa`` and ``aeg_lnk`` from ``make pnr`` on this design
-were proved equal to their RTL with ``make equiv UNIT=<unit> ROUTED=1`` (1 to
-75 s each). ``aeg_rqt`` has no routed netlist on this design. The rest of
+``aeg_hom``, ``aeg_rfa`` and ``aeg_lnk`` from ``make pnr`` on this design,
+laid out under the port constraints that count from the reference register,
+were proved equal to their RTL with ``make equiv UNIT=<unit> ROUTED=1`` (5 to
+195 s each, on a loaded machine). ``aeg_rqt`` and the whole bridge have no
+passing layout on this design, and their routed netlists were not proved. The rest of
 this section is about the previous design.
 
 The figures below are for the netlist of seed 0 of ``make synth`` at three

@@ -131,7 +131,8 @@ otherwise.
 | Longest acceptance stop at a mode change, requests in 40% of cycles | at most 32 cycles | 20 cycles, at the way-mask reduction (seed 1) | `make mode_stop` |
 | Longest acceptance stop at a mode change, requests in 16% of cycles | at most 32 cycles | 0 cycles (seed 1) | `make mode_stop` |
 | Clock, synthesis layout estimate of the full design | 600 MHz (1,667 ps) | met, 8 ps and 52 ps to spare (seeds 0 and 1) | `make synth` |
-| Clock, routed units at WC and BC | no negative setup or hold slack | met by 7 of the 8 units (table below), missed by `aeg_rqt` (known issues) | `make pnr` |
+| Clock, routed units at WC and BC | no negative setup or hold slack | met by 7 of the 8 units (table below), missed by `aeg_rqt`, whose router leaves DRC violations (known issues) | `make pnr` |
+| Clock, whole bridge laid out flat at WC and BC | no negative setup or hold slack | not signed off: met after global routing (setup 108.6 ps, hold 10.8 ps), but the router leaves 2,795 DRC violations (known issues) | `make pnr UNITS=aeg_top` |
 | Line and branch coverage of the RTL | at least 90% per unit | 99.8% of lines and 99.6% of branches, lowest unit `aeg_lnk` 98.6% and 97.9%, all 34 cover points hit | `make coverage` |
 
 The request rate of the packet workload is the test's own choice, because
@@ -155,22 +156,31 @@ The two runs gave 492,783 and 490,049 cells.
 | `aeg_rse` | 122.2 | 1 | met |
 | `aeg_cfg` | 169.3 | 0 | met |
 
-The layout flow (`make pnr`) takes one unit at a time from one
-configuration (`syn/pnr/config.mk`) and one constraint file
-(`syn/pnr/unit.sdc`), because the whole bridge of about 490,000 cells did not
-reach routing in one run. Each unit below was laid out on this design and
-routed with no DRC violation and no unrouted net.
+The layout flow (`make pnr`) takes each unit from one configuration
+(`syn/pnr/config.mk`) and one constraint file (`syn/pnr/unit.sdc`), and the
+whole bridge from the same two files. Once the clock tree is built, every port
+is timed from a register in the middle of the unit's tree, at each corner as
+its clock arrives there, with a 50 ps skew allowance in the minimum delays
+(`doc/microarchitecture.rst`, Layout). Each unit below was laid out on this
+design with these constraints and routed with no DRC violation and no unrouted
+net. The hold buffers are those left in the layout, and the reference columns
+give the clock arrival of the register that the ports count from.
 
-| Unit | Cells | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) |
-|---|---|---|---|---|---|
-| `aeg_cfg` | 2,980 | 311.8 | 29.1 | 610.1 | 14.4 |
-| `aeg_rse` | 5,208 | 238.7 | 0.0 | 672.7 | 0.0 |
-| `aeg_snp` | 42,512 | 137.0 | 56.7 | 629.8 | 12.9 |
-| `aeg_biv` | 17,682 | 315.7 | 18.5 | 703.9 | 9.6 |
-| `aeg_hom` | 96,984 | 72.1 | 23.8 | 639.4 | 14.8 |
-| `aeg_rfa` | 134,051 | 8.8 | 25.4 | 628.2 | 14.6 |
-| `aeg_lnk` | 159,594 | 156.8 | 57.3 | 631.7 | 25.8 |
-| `aeg_rqt` | no passing layout (known issues) | | | | |
+| Unit | Cells | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Hold buffers | Reference WC / BC (ps) |
+|---|---|---|---|---|---|---|---|
+| `aeg_cfg` | 2,970 | 312.7 | 26.1 | 607.8 | 8.9 | 134 | 92.6 / 46.7 |
+| `aeg_rse` | 5,208 | 238.7 | no hold path | 672.7 | no hold path | 0 | no registers |
+| `aeg_snp` | 34,079 | 380.2 | 19.1 | 729.1 | 9.5 | 1,595 | 276.2 / 146.3 |
+| `aeg_biv` | 17,083 | 338.9 | 50.8 | 712.4 | 9.6 | 583 | 143.7 / 76.3 |
+| `aeg_hom` | 89,465 | 262.8 | 28.5 | 715.1 | 5.2 | 4,044 | 321.1 / 168.5 |
+| `aeg_lnk` | 136,662 | 252.4 | 9.0 | 702.6 | 7.2 | 6,621 | 274.6 / 153.3 |
+| `aeg_rfa` | 123,847 | 174.1 | 39.8 | 658.6 | 13.5 | 3,452 | 431.7 / 230.3 |
+| `aeg_rqt` | no passing layout (known issues) | | | | | | |
+| `aeg_top`, whole bridge | no passing layout (known issues) | | | | | | |
+
+Under the earlier constraints, which counted the minimum delays from the clock
+port, hold repair had inserted 9,167 buffers in `aeg_hom`, 10,951 in
+`aeg_rfa`, 24,282 in `aeg_lnk` and 43,134 in `aeg_rqt`.
 
 The equivalence checker proved the routed netlists of the seven units above
 equal to their RTL (`make equiv UNIT=... ROUTED=1`). On the seed 0 netlist of
@@ -193,14 +203,19 @@ reservations. On a loaded machine `msg_race` needs more than its 300 s limit
 and passed alone in 173 s.
 
 The design is not named as a release, because `aeg_rqt` has no passing
-layout (known issues).
+layout (known issues). Of the release checks, these were run on this design:
+`.ci/run` on a clean clone, `make formal_faults` for all 13 proofs, `make
+mutant_proofs` for rows 6, 7 and 22, `make planted` with its four deliberate
+test bugs, `make model`, `make synth` on seeds 0 and 1, `make gates` and
+`make xreset` on the seed 0 netlist, `make pnr` of every unit and of the
+whole bridge, and `make equiv ROUTED=1` of the seven units that routed.
 
 ## Known issues
 
-- Layout: `aeg_rqt` has no passing layout after three runs of `make pnr UNITS=aeg_rqt` on the design before this release's RTL changes, and was not laid out on this design. At 40% utilization and density 0.60 hold repair stopped at -413 ps on the writeback hold register that `llc_wb_data` loads directly, and a rerun at the same settings ended with 1,624 router DRC violations. At 30% and 0.45 timing was met but the router left 1,900 DRC violations. The unit constraints count minimum input delays from the clock port, while the unit's clock tree adds 273 to 518 ps, so input paths need hundreds of picoseconds of hold padding in a crowded floorplan. The release is therefore not named.
-- The whole bridge in one layout run (`make pnr UNITS=aeg_top`) had not reached routing after 37 minutes, because hold repair on input paths did not converge for the same reason. Paths between units are timed only by the layout estimate of `make synth`.
-- Hold repair inserted buffers for 13.5% of the area of `aeg_lnk` on the previous design, for the same reason. How many sit on input paths was not counted.
-- The local request still crosses three units in one cycle (the link's local queue room register, the requester's request pick and the home's arrival pick). It now ends in the home's arrival stage registers, with positive pre-repair slack on seeds 0 and 1. Registering it between the units would cost a cycle of the 6-cycle latency limit.
+- Layout: `aeg_rqt` has no passing layout. It was laid out three times on this design under the port constraints of this release (`make pnr UNITS=aeg_rqt`), and met setup and hold after the clock tree and after global routing each time (setup 91.9 to 135.6 ps and hold 7.4 to 14.2 ps there), but the router left 2,124 DRC violations with pins one track apart, 2,140 with pins four tracks apart and a 10 ps hold margin, and 2,331 with a 10 um macro halo as well, nearly all on M4 around the sixteen line-buffer register files that the macro placement puts within a few micrometres of the left and right die edges, each with 212 pins on M4 along one side. The first run's final extraction refused the layout for 252 faults, and the other two ended with unrouted nets. Placing the register files away from the die edges with their pins facing the core has not been tried. The release is therefore not named.
+- The whole bridge laid out flat (`make pnr UNITS=aeg_top`, 592,872 cells) met setup and hold after global routing (108.6 ps and 10.8 ps), so the paths between units, among them the local request through three units, met the clock there. The router left 3,364 DRC violations and unrouted nets in the first run and 2,795 violations with every net routed in the second, on M4 at the left die edge where the register files of `aeg_rqt`, `aeg_snp` and `aeg_hom` are packed 2 um apart, and the final extraction refused the layout for 30 faults. Paths between units therefore have no signed-off routed timing, only the global-routing figures above and the layout estimate of `make synth`.
+- The unit constraints assume that the assembled clock tree brings the median registers of neighbouring units within 80 ps of each other (50 ps of allowance on each side of a border, less the 20 ps that a 30 ps launch and a 10 ps hold leave). No passing whole-bridge layout shows it, and the flat runs' trees spread the registers over 268 ps at WC.
+- The local request still crosses three units in one cycle (the link's local queue room register, the requester's request pick and the home's arrival pick). It now ends in the home's arrival stage registers, with positive pre-repair slack on seeds 0 and 1. Registering it between the units would cost a cycle of the 6-cycle latency limit. The flat layout of the whole bridge met the clock on it after global routing, which is not a signed-off figure (above).
 - `aeg_lnk` misses its pre-repair figure by up to 87.2 ps from the local queue room registers through the home's ready into the receive queue counts, because that ready depends on the local valid of the same cycle. `aeg_hom`, `aeg_rqt`, `aeg_biv` and `aeg_rfa` also miss their pre-repair figures (table above), while the layout estimate of the whole design meets the clock.
 - The mode-change stop meets its target with 20 of 32 cycles on seed 1 only. The limit is now the links' snoop credits (16 per remote socket over a loop of at least 160 cycles), not the home.
 - While an overdue set-reservation resolution holds the filter (after 16 cycles due, until it is made or nothing is left to resolve), no op channel is ready. In `rfa/random_starve` this took 10 to 77 cycles in about 30,000.
