@@ -116,20 +116,25 @@ synthesis, `make pnr UNITS=...` the layout of single units, `make gates` and
 faults. The team's tools, and which step each one runs, are listed in
 `tools/README.rst`.
 
-On a clean clone with an empty HOME, `.ci/run` passed on this design in 38 minutes on an 8-core machine that was also running layouts. Of that, `make coverage` took 10 minutes and `make formal` 12 (two proofs at a time). The run was not timed on a 2-core machine.
+On a clean clone with an empty HOME, `.ci/run` passed on this design in 63 minutes limited to six cores (`taskset`, so `nproc` gives 6) of an 8-core machine whose other two cores ran a second CI run. Of that, `make test` took 33 minutes and `make coverage` 19. On two cores (`taskset -c 0,1`, `nproc` gives 2) the run does not fit CI's 120-minute limit (known issues).
 
 ## Measured results
 
 Every figure below was measured on this design unless the row says
-otherwise.
+otherwise. The target figures come from one `.ci/run` of the released RTL and
+testbench: `make test` runs the target rows under the team simulator and
+`make coverage` runs them again under Verilator. For the same seed the two
+runs differ in their random initial state and in the traffic they draw (6,910
+and 7,000 reads in the throughput window), so their figures differ, and the
+target must hold under both.
 
 | Target | Specification | Measured | Make target |
 |---|---|---|---|
-| Local Private miss, `llc_req` handshake to `mem_req` valid | at most 6 cycles | 6 cycles | `make latency` |
-| Lookups per clock, 70% requests and 30% snoops, four sockets | at least 0.85 | 0.969 (seed 1) | `make throughput` |
-| Filtered snoops as a share of broadcast snoops, packet workload | at most 15% | 10.14% (seed 1) | `make snoop_ratio` |
-| Longest acceptance stop at a mode change, requests in 40% of cycles | at most 32 cycles | 20 cycles, at the way-mask reduction (seed 1) | `make mode_stop` |
-| Longest acceptance stop at a mode change, requests in 16% of cycles | at most 32 cycles | 0 cycles (seed 1) | `make mode_stop` |
+| Local Private miss, `llc_req` handshake to `mem_req` valid | at most 6 cycles | 6 cycles under both simulators | `make latency` |
+| Lookups per clock, 70% requests and 30% snoops, four sockets | at least 0.85 | 0.969 under the team simulator, 0.978 under Verilator (seed 1) | `make throughput` |
+| Filtered snoops as a share of broadcast snoops, packet workload | at most 15% | 10.14% under the team simulator, 10.19% under Verilator (seed 1) | `make snoop_ratio` |
+| Longest acceptance stop at a mode change, requests in 40% of cycles | at most 32 cycles | 20 cycles under the team simulator, 3 under Verilator, both at the way-mask reduction (seed 1) | `make mode_stop` |
+| Longest acceptance stop at a mode change, requests in 16% of cycles | at most 32 cycles | 0 cycles under both simulators (seed 1) | `make mode_stop` |
 | Clock, synthesis layout estimate of the full design | 600 MHz (1,667 ps) | met, 8 ps and 52 ps to spare (seeds 0 and 1) | `make synth` |
 | Clock, routed units at WC and BC | no negative setup or hold slack | met by 7 of the 8 units (table below), missed by `aeg_rqt`, whose router leaves DRC violations (known issues) | `make pnr` |
 | Clock, whole bridge laid out flat at WC and BC | no negative setup or hold slack | not signed off: met after global routing (setup 108.6 ps, hold 10.8 ps), but the router leaves 2,795 DRC violations (known issues) | `make pnr UNITS=aeg_top` |
@@ -217,7 +222,7 @@ whole bridge, and `make equiv ROUTED=1` of the seven units that routed.
 - The unit constraints assume that the assembled clock tree brings the median registers of neighbouring units within 80 ps of each other (50 ps of allowance on each side of a border, less the 20 ps that a 30 ps launch and a 10 ps hold leave). No passing whole-bridge layout shows it, and the flat runs' trees spread the registers over 268 ps at WC.
 - The local request still crosses three units in one cycle (the link's local queue room register, the requester's request pick and the home's arrival pick). It now ends in the home's arrival stage registers, with positive pre-repair slack on seeds 0 and 1. Registering it between the units would cost a cycle of the 6-cycle latency limit. The flat layout of the whole bridge met the clock on it after global routing, which is not a signed-off figure (above).
 - `aeg_lnk` misses its pre-repair figure by up to 87.2 ps from the local queue room registers through the home's ready into the receive queue counts, because that ready depends on the local valid of the same cycle. `aeg_hom`, `aeg_rqt`, `aeg_biv` and `aeg_rfa` also miss their pre-repair figures (table above), while the layout estimate of the whole design meets the clock.
-- The mode-change stop meets its target with 20 of 32 cycles on seed 1 only. The limit is now the links' snoop credits (16 per remote socket over a loop of at least 160 cycles), not the home.
+- The mode-change stop meets its target with 20 of 32 cycles under the team simulator (3 under Verilator), on seed 1 only. The limit is now the links' snoop credits (16 per remote socket over a loop of at least 160 cycles), not the home.
 - While an overdue set-reservation resolution holds the filter (after 16 cycles due, until it is made or nothing is left to resolve), no op channel is ready. In `rfa/random_starve` this took 10 to 77 cycles in about 30,000.
 - A read that arrives at a held line through an idle memory port reads memory twice (about 4% of reads in the home's random unit tests), because the early read is sent before the line search is known.
 - Fills, probe merges, replays and lookups of trackers that were not offered at acceptance each take one cycle more, and a read's first snoop leaves one cycle later, from the grant and pick registers added for timing.
@@ -230,5 +235,6 @@ whole bridge, and `make equiv ROUTED=1` of the seven units that routed.
 - `top/pin_progress` measures the CompAck term of its bound on the link, but takes the probe-merge and re-entry terms from the specification, because neither is visible at the ports.
 - Observation points: `top/search_refused` requires a refused writeback search and reads `snp_wbq_valid` and `rqt_wbq_ready` inside the bridge, `top/mask_random` decides its verdict from the filter result bus, and the target bench reads the filter op channels, `rqt_cancel_p1` and `cfg_epoch`. The specification lists none of these as an observation point.
 - Mutant rows 6, 7 and 22 cannot change the bridge's behaviour, so no test catches them. `make mutant_proofs` proved them equivalent on this design, but it runs outside CI, as does `make formal_faults`, so a later RTL change is not checked by either until they are run again.
+- `.ci/run` does not fit CI's 120-minute limit on a 2-core machine. Timed with `taskset -c 0,1` on a machine that also ran layouts and another CI run on its other cores, `make lint` and `make test` took 74 minutes, because each simulation takes both cores and the rows run one at a time, and the Verilator builds of `make coverage` took another 18 minutes (1,060 s for the target bench). After 133 minutes the run was still in `make coverage`, with `make formal`, `make mutants` and `make planted` ahead, and the six-core run used 254 minutes of CPU, more than two cores give in 120 minutes. Nothing has been cut yet. The candidates are the rows whose coverage other rows already give and the second run of every row under Verilator.
 - The netlist of `make synth` cannot be proved equal to the RTL unit by unit, because synthesis optimizes across unit boundaries. The routed netlists of single units are proved instead, and `aeg_rqt` has none.
 
