@@ -6,14 +6,17 @@ create_clock -name clk -period $clock_period [get_ports clk]
 
 # port budgets
 # every partner launches from and captures into a register with at most a
-# few gates beside it, so 400 ps is left outside and 1267 ps inside. the
-# partner's clock reaches its register within 50 ps of the bridge's own
-# registers, its shortest clock to output is 60 ps and its input keeps at
-# least 50 ps ahead of its register, so an input changes no earlier than
-# 10 ps after the edge and an output may change from the edge on. the clock
-# is ideal here, so the edge at the port and at the registers is the same.
-set port_delay_max 400
+# few gates beside it and keeps 400 ps outside. the partner's clock reaches
+# its register within 50 ps of the bridge's own registers, so an input may
+# change 450 ps after the edge and an output must be there 450 ps before
+# the next, which leaves 1217 ps inside. its shortest clock to output is
+# 60 ps and its input keeps at least 50 ps ahead of its register, so an
+# input changes no earlier than 10 ps after the edge and an output may
+# change from the edge on. the clock is ideal here, so the edge at the port
+# and at the registers is the same.
+set partner_budget 400
 set skew_allowance 50
+set port_delay_max [expr {$partner_budget + $skew_allowance}]
 set port_input_min [expr {60 - $skew_allowance}]
 set port_output_min [expr {50 - $skew_allowance}]
 

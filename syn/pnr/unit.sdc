@@ -26,9 +26,11 @@ set skew_allowance 50
 
 # ports between units
 # a neighbouring unit launches from a register with at most a few gates before the border
-# and captures into a register behind a few gates, so each neighbour keeps 300 ps of the
-# period and a path that only passes through the unit keeps 1067 ps.
-set unit_delay_max 300
+# and captures into a register behind a few gates, and keeps 300 ps of the period. its clock
+# may come 50 ps late at launch or early at capture, so each port gives it 350 ps and a path
+# that only passes through the unit keeps 967 ps.
+set unit_budget 300
+set unit_delay_max [expr {$unit_budget + $skew_allowance}]
 
 # an input changes no earlier than a neighbour's fastest clock to output at the fast corner,
 # about 30 ps after the neighbour's clock
@@ -45,10 +47,11 @@ set_output_delay -clock clk -max $unit_delay_max {*}$port_reference $unit_output
 set_output_delay -clock clk -min $unit_output_min {*}$port_reference $unit_outputs
 
 # ports of the whole design keep the budgets of aeg_top.sdc, which replace those above
-# the partner launches from and captures into a register with at most a few gates beside it.
-# its shortest clock to output is 60 ps, and its input keeps at least 50 ps of wire and gates
-# ahead of its register, as the interface specification gives under clock and reset
-set top_delay_max 400
+# the partner launches from and captures into a register with at most a few gates beside it
+# and keeps 400 ps of the period, plus the same 50 ps of clock offset. its shortest clock to
+# output is 60 ps, and its input keeps at least 50 ps of wire and gates ahead of its
+# register, as the interface specification gives under clock and reset
+set top_delay_max [expr {400 + $skew_allowance}]
 set top_input_min [expr {60 - $skew_allowance}]
 set top_output_min [expr {50 - $skew_allowance}]
 set top_inputs [get_ports -quiet {llc_req_valid llc_req_opc llc_req_addr* llc_wb_valid
