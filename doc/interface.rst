@@ -251,8 +251,10 @@ and must not change ``HOME`` while traffic runs.
 
 Link port k connects to the k-th other socket in ascending socket order. Socket
 1 of a two-socket system uses port 0 for socket 0, and socket 2 of a
-four-socket system uses ports 0, 1 and 2 for sockets 0, 1 and 3. Unused ports
-stay idle.
+four-socket system uses ports 0, 1 and 2 for sockets 0, 1 and 3. The other
+sockets are counted over the socket numbers 0 to 3, members or not, so socket 0
+of a system of sockets 0 and 2 uses port 1 for socket 2. Unused ports stay
+idle.
 
 LLC port
 --------
@@ -287,6 +289,8 @@ These rules bind the LLC, and the testbench's LLC model keeps them.
   is given up to a snoop as dirty data, and its WbDirty is never sent.
 * While a WbDirty is presented and not accepted, the LLC holds the snoop
   response for that line, and answers snoops to other lines meanwhile.
+* Once it presents EvictClean for a line, the LLC no longer holds the line and
+  answers its snoops I.
 * The LLC sends an eviction only for a line it holds, and sends WbDirty only for
   a line in M.
 
@@ -325,8 +329,9 @@ an initialization flit or a data flit. The transmit side sends at most one flit
 per cycle per port, and the link delivers the flits of one direction in order.
 The receive side takes at most one flit per cycle per port and unpacks one
 message per cycle, so a header of several messages holds its port for as many
-cycles. It may lower ``lnk_rx_ready`` for a few cycles while its unpacking
-queue is full, but never because a message waits for a tracker or a credit.
+cycles. It may lower ``lnk_rx_ready`` while its unpacking queue is full, for
+at most 17 cycles at a time, but never because a message waits for a tracker or
+a credit.
 
 .. list-table:: Header flit
    :header-rows: 1
@@ -363,7 +368,8 @@ A header flit carries up to three messages, in slots 0, 1 and 2 in the order
 they were sent, and may carry credit returns with no message. Each data-class
 message in a header flit is followed by two data flits holding its line (bits
 255:0 first, then bits 511:256), in slot order and directly after the header
-flit, with no other flit in between.
+flit, with no other flit in between. Idle cycles may come between a header flit
+and its data flits.
 
 .. list-table:: Initialization flit
    :header-rows: 1
@@ -520,7 +526,9 @@ is not a member stays idle, and answers an initialization flit if one
 arrives. A port that is already up and receives an
 initialization flit (its peer was reset alone) discards its transmit credits
 for that port, takes the granted ones, and answers with an initialization flit
-of its own. ``LINK_STATUS`` shows which ports are up.
+of its own. ``LINK_STATUS`` shows which ports are up. A peer may grant any
+count from 1 to the full count of each class, and the bridge then sends no more
+than it was granted.
 
 Errors
 ~~~~~~
@@ -551,7 +559,24 @@ them.
 Link errors are captured in the order of the flits that carry them, and
 errors of flits accepted in the same cycle on different ports in ascending
 port order. When one port has a second error before the first has been
-captured, the second is lost.
+captured, the second is lost. ``ERR_INFO`` gives 0 as OPCODE and ADDR for an
+error found in a flit rather than in a message: a reserved flit type, a
+PROTOCOL error or a credit return above the grant.
+
+An error sets its ``ERR_STATUS`` bit at the end of the cycle in which its unit
+reports it (Unit interfaces, Error reports). A write that clears the bit in
+that cycle leaves it set, so a clearing write removes only errors reported in
+earlier cycles. A link error is reported in the third cycle after the transfer
+of its flit on ``lnk_rx``, one cycle later for each message ahead of it in its
+header flit. A credit return above the grant counts as the header's last
+message, or as its first when it carries none. The report comes later while
+the flit waits behind an earlier header flit, while a message ahead of it waits
+for room in the unpacking queue, and while other link errors are reported
+first, one per cycle. The home reports an unexpected message in the second
+cycle after its transfer on ``lnk_hom``, and the requester in the cycle after
+its transfer on ``lnk_rqt``. For a message from a link port with nothing ahead
+of it, these are the fifth and the fourth cycle after the transfer of its
+header flit on ``lnk_rx``, or of its last data flit for a data message.
 
 Protocol
 --------
@@ -989,11 +1014,17 @@ waits until every tracker of the previous epoch has retired
 shadow mode to ``MODE_ACTIVE`` and flips ``MODE_ACTIVE.EPOCH`` between two
 cycles. ``STATUS.APPLY_PENDING`` is high from the write until the flip. Every
 filter op carries the mode and epoch it sampled in P0, so nothing in flight
-has to drain and acceptance does not stop.
+has to drain and acceptance does not stop. A tracker counts for the epoch that
+its latest filter op sampled, from that op's result on, and for the epoch of its
+acceptance before its first result. A read accepted before a flip that looks up
+after it therefore counts for the new epoch, and the next APPLY does not wait
+for it.
 
 A way-mask reduction starts a way sweep, and a socket removed from the member
 mask starts a departure sweep, one sweep at a time, in the background
-(``STATUS.SWEEP_BUSY``). A way-mask increase takes effect at once. An APPLY
+(``STATUS.SWEEP_BUSY``). A reduction applied while a way sweep runs or waits is
+folded into one further way sweep, which removes every way outside the mask
+active when it runs. A way-mask increase takes effect at once. An APPLY
 that adds a socket back is held until any departure sweep for that socket has
 finished, because the old sweep would otherwise clear the sharer bits that the
 socket's new snoops set.
@@ -1025,6 +1056,9 @@ it answers with no wait state (``pready`` high in the access phase), and in
 reset as given under Clock and reset. Writes honour
 ``pstrb``. An access to an unmapped address, a write to a read-only register,
 or a write of an illegal value answers with ``pslverr`` and changes nothing.
+Reserved bits read as 0, and writes to them are ignored and answered without
+``pslverr``, so the only illegal values are a SHIFT outside 12 to 46 and a
+WAY_MASK of 0.
 
 The C header ``sw/aeg_regs.h`` gives every register's offset as
 ``AEG_REG_<register>``, its reset value as ``AEG_<register>_RESET``, and every
@@ -1065,13 +1099,15 @@ against the table below.
      - APPLY
      - WO
      - 0x00000000
-     - [0] GO, write 1 to apply the shadow mode at the next epoch boundary
+     - [0] GO, write 1 to apply the shadow mode at the next epoch boundary,
+       reads as 0
    * - 0x014
      - STATUS
      - RO
-     - 0x00000000
+     - 0x00000004
      - [0] INIT_DONE, [1] APPLY_PENDING, [2] PREV_EPOCH_DRAINED,
-       [3] SWEEP_BUSY, [4] DEPARTED, [5] READS_ACTIVE
+       [3] SWEEP_BUSY, [4] DEPARTED, [5] READS_ACTIVE, a read tracker is
+       allocated
    * - 0x018
      - REQ_EN
      - RW

@@ -130,7 +130,7 @@ target must hold under both.
 
 | Target | Specification | Measured | Make target |
 |---|---|---|---|
-| Local Private miss, `llc_req` handshake to `mem_req` valid | at most 6 cycles | 6 cycles under both simulators | `make latency` |
+| Local Private miss, counted in clock edges from the `llc_req` transfer to the first edge at which `mem_req_valid` is high | at most 6 cycles | 6 cycles under both simulators | `make latency` |
 | Lookups per clock, 70% requests and 30% snoops, four sockets | at least 0.85 | 0.969 under the team simulator, 0.978 under Verilator (seed 1) | `make throughput` |
 | Filtered snoops as a share of broadcast snoops, packet workload | at most 15% | 10.14% under the team simulator, 10.19% under Verilator (seed 1) | `make snoop_ratio` |
 | Longest acceptance stop at a mode change, requests in 40% of cycles | at most 32 cycles | 20 cycles under the team simulator, 3 under Verilator, both at the way-mask reduction (seed 1) | `make mode_stop` |
