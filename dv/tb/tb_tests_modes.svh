@@ -119,11 +119,11 @@
     reg_expect(s, ADDR_ERR_STATUS, 32'hffff_ffff, 32'd0, "ERR_STATUS reset");
     reg_expect(s, ADDR_ERR_INFO, 32'hffff_ffff, 32'd0, "ERR_INFO reset");
     reg_expect(s, REG_IRQ_EN, 32'hffff_ffff, 32'd0, "IRQ_EN reset");
-    // PREV_EPOCH_DRAINED is left out, the previous epoch having no tracker at all
+    // the previous epoch has no tracker, so PREV_EPOCH_DRAINED reads 1 from reset on
     if (walk_done) begin
-      reg_expect(s, REG_STATUS, 32'hffff_fffb, 32'd1, "STATUS after the walk");
+      reg_expect(s, REG_STATUS, 32'hffff_ffff, 32'h5, "STATUS after the walk");
     end else begin
-      reg_expect(s, REG_STATUS, 32'hffff_fffb, 32'd0, "STATUS reset");
+      reg_expect(s, REG_STATUS, 32'hffff_ffff, 32'h4, "STATUS reset");
       reg_expect(s, REG_LINK_STATUS, 32'hffff_ffff, 32'd0, "LINK_STATUS reset");
       reg_expect(s, ADDR_COUNTERS, 32'hffff_ffff, 32'd0, "first counter reset");
     end
