@@ -50,11 +50,13 @@ Every port is timed against the clock as it arrives at the bridge's registers.
 A partner on the far side of a port (the LLC, the memory controller, the
 die-to-die adapter or the APB master) launches from and captures into a
 register whose clock arrives within 50 ps of the bridge's registers, and keeps
-at most 400 ps of the period between that register and the port. Its outputs
-change no earlier than 60 ps after its clock edge, and its inputs pass through
-at least 50 ps of wire and gates ahead of its register, so an input of the
-bridge may change 10 ps after the edge and an output of the bridge from the
-edge on. The straps and ``rst_n`` have no timing relation to ``clk``.
+at most 400 ps of the period between that register and the port. An input of
+the bridge may therefore change up to 450 ps after the edge at the bridge's
+registers, and an output must be at the port 450 ps before the next edge. The
+partner's outputs change no earlier than 60 ps after its clock edge, and its
+inputs pass through at least 50 ps of wire and gates ahead of its register, so
+an input of the bridge may change 10 ps after the edge and an output of the
+bridge from the edge on. The straps and ``rst_n`` have no timing relation to ``clk``.
 
 Ports
 -----

@@ -1009,35 +1009,39 @@ can follow at both corners.
      - Minimum delay
      - Reason
    * - Input from another unit
-     - 300
+     - 350
      - -20
-     - the neighbour launches from a register with a few gates behind it,
-       its fastest clock to output at BC is about 30 ps, and its clock may
-       come 50 ps before the reference register's
+     - the neighbour launches from a register with a few gates behind it and
+       keeps 300 ps, its fastest clock to output at BC is about 30 ps, and
+       its clock may come up to 50 ps before or after the reference
+       register's
    * - Output to another unit
-     - 300
+     - 350
      - -60
-     - the neighbour captures into a register behind a few gates, and that
-       register holds its input up to 10 ps after a clock that may come
-       50 ps after the reference register's
+     - the neighbour captures into a register behind a few gates and keeps
+       300 ps, that register holds its input up to 10 ps after its clock,
+       and its clock may come up to 50 ps before or after the reference
+       register's
    * - Input of ``aeg_top``
-     - 400
+     - 450
      - 10
-     - the partner's shortest clock to output is 60 ps, less the same 50 ps
-       (interface specification, Clock and reset)
+     - the partner keeps 400 ps and its shortest clock to output is 60 ps,
+       with the same 50 ps of clock offset (interface specification, Clock
+       and reset)
    * - Output of ``aeg_top``
-     - 400
+     - 450
      - 0
-     - the partner keeps 50 ps of wire and gates ahead of its register,
-       less the same 50 ps
+     - the partner keeps 400 ps, of which at least 50 ps of wire and gates
+       lie ahead of its register, with the same 50 ps of clock offset
    * - ``socket_id``, ``socket_present``
      - none
      - none
      - straps, no path starts there
 
-The maximum budgets are those of the earlier constraints, so a path that
-passes through a unit keeps 1,067 ps, and setup is not eased against a
-register on the far side at the reference register's latency. The 50 ps
+The clock offset counts against setup as well as hold, so a path that
+passes through a unit keeps 967 ps of the period, a path from an input of
+``aeg_top`` to a register keeps 1,217 ps less the register's setup, and one
+from an input of ``aeg_top`` straight to an output keeps 767 ps. The 50 ps
 allowance on both sides of a border lets the reference registers of two
 neighbouring units sit up to 80 ps apart in the assembled clock (a 30 ps
 launch and a 10 ps hold less 100 ps), and the whole bridge's clock tree must
@@ -1050,9 +1054,23 @@ The budgets do not add up to the full design for a path that crosses three
 or more units. Such paths are timed by the whole-bridge layout below and by
 the layout estimate of the full-size synthesis (``make synth``), which adds
 wires, the clock tree and port buffers to the synthesized netlist of
-``aeg_top``. On this design the estimate met the clock with 8 and 52 ps to
+``aeg_top``. On this design the estimate met the clock with 14 and 43 ps to
 spare on seeds 0 and 1, and ``make synth`` fails when the estimate of any
 seed is negative or missing.
+
+The full-size synthesis takes the budgets of the top-level ports from
+``syn/aeg_top.sdc``, where the clock is ideal and the 450 ps count from the
+edge at the registers. The layout estimate counts those delays from the clock
+port but the registers from the end of its own clock tree (272 ps on this
+design), so it takes inputs to arrive that much earlier than the interface
+allows and asks outputs to leave that much earlier than it needs. It is
+therefore no check of the input budgets, and the paths of the top-level ports are judged by the pre-repair
+figures of ``make synth`` instead. On this design two of them miss: the
+memory response tag into the write address of the home's line buffer (-24.8
+and -40.5 ps on seeds 0 and 1) and ``llc_req_valid`` through the acceptance
+into the requester's tracker state (-19.1 ps on seed 0). Every other port
+path meets its budget, the APB read data from ``psel`` with the least to
+spare (16.7 ps on seed 1).
 
 Arrays of more than 4,096 bits are built from the PDK's macros through the
 RAM wrappers: the filter banks of ``aeg_rfa`` from twelve single-port

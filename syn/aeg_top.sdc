@@ -13,7 +13,9 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # 60 ps and its input keeps at least 50 ps ahead of its register, so an
 # input changes no earlier than 10 ps after the edge and an output may
 # change from the edge on. the clock is ideal here, so the edge at the port
-# and at the registers is the same.
+# and at the registers is the same. the layout estimate of synthesis counts
+# these delays from the clock port but the registers from the end of its own
+# clock tree, so only the pre-repair slacks hold the inputs to the budget.
 set partner_budget 400
 set skew_allowance 50
 set port_delay_max [expr {$partner_budget + $skew_allowance}]
