@@ -1060,17 +1060,16 @@ seed is negative or missing.
 
 The full-size synthesis takes the budgets of the top-level ports from
 ``syn/aeg_top.sdc``, where the clock is ideal and the 450 ps count from the
-edge at the registers. The layout estimate counts those delays from the clock
-port but the registers from the end of its own clock tree (272 ps on this
-design), so it takes inputs to arrive that much earlier than the interface
-allows and asks outputs to leave that much earlier than it needs. It is
-therefore no check of the input budgets, and the paths of the top-level ports are judged by the pre-repair
-figures of ``make synth`` instead. On this design two of them miss: the
-memory response tag into the write address of the home's line buffer (-24.8
-and -40.5 ps on seeds 0 and 1) and ``llc_req_valid`` through the acceptance
-into the requester's tracker state (-19.1 ps on seed 0). Every other port
-path meets its budget, the APB read data from ``psel`` with the least to
-spare (16.7 ps on seed 1).
+edge at the registers. The constraints set the clock latency to zero, because
+the layout estimate would otherwise place the registers at the end of its own
+clock tree (272 ps on this design) while the port delays still counted from
+the clock port, which takes inputs to arrive that much earlier than the
+interface allows. The estimate therefore checks the port budgets as the
+interface states them. Before repair, two port paths miss on this design: the
+memory response tag into the home's line buffer (-24.8 and -40.5 ps on seeds
+0 and 1) and ``llc_req_valid`` through the acceptance into the requester's
+tracker state (-19.1 ps on seed 0). Every other port path meets its budget,
+the APB read data from ``psel`` with the least to spare (16.7 ps on seed 1).
 
 Arrays of more than 4,096 bits are built from the PDK's macros through the
 RAM wrappers: the filter banks of ``aeg_rfa`` from twelve single-port

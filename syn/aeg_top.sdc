@@ -4,6 +4,10 @@ set clock_period 1667
 # the bridge, its links and the llc port share this clock
 create_clock -name clk -period $clock_period [get_ports clk]
 
+# the port delays count from the clock at the registers, so the layout estimate
+# of synthesis must not add its own clock tree to the registers alone
+set_clock_latency 0 [get_clocks clk]
+
 # port budgets
 # every partner launches from and captures into a register with at most a
 # few gates beside it and keeps 400 ps outside. the partner's clock reaches
@@ -13,9 +17,7 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # 60 ps and its input keeps at least 50 ps ahead of its register, so an
 # input changes no earlier than 10 ps after the edge and an output may
 # change from the edge on. the clock is ideal here, so the edge at the port
-# and at the registers is the same. the layout estimate of synthesis counts
-# these delays from the clock port but the registers from the end of its own
-# clock tree, so only the pre-repair slacks hold the inputs to the budget.
+# and at the registers is the same.
 set partner_budget 400
 set skew_allowance 50
 set port_delay_max [expr {$partner_budget + $skew_allowance}]
