@@ -308,18 +308,15 @@ module aeg_hom (
   wire mrsp_disc = ((mrsp_trk < WB_BASE) ? rd_disc_q[mrsp_trk] : 1'b0) | (res_disc & (res_trk_q == mrsp_trk));
 
   // dirty data that arrived first is kept over the memory data, and the data
-  // of a discarded early read is never written
+  // of a discarded early read is never written. address and data are chosen by
+  // the arrival alone, so the tag lookups of a memory response reach only the
+  // write enables and not the 512 data pins.
+  wire buf_from_arrival = in_dirty | (in_wbd_ok & ~in_flg);
+
   always @* begin
-    buf_write = 1'b0;
-    buf_waddr = in_hid;
-    buf_wdata = in_data_q;
-    if (in_dirty | (in_wbd_ok & ~in_flg)) begin
-      buf_write = 1'b1;
-    end else if (mrsp_rd & ~mrsp_dirty & ~mrsp_disc) begin
-      buf_write = 1'b1;
-      buf_waddr = mrsp_trk;
-      buf_wdata = mem_rsp_data;
-    end
+    buf_write = buf_from_arrival | (mrsp_rd & ~mrsp_dirty & ~mrsp_disc);
+    buf_waddr = buf_from_arrival ? in_hid : mrsp_trk;
+    buf_wdata = buf_from_arrival ? in_data_q : mem_rsp_data;
   end
 
   // blocked lines
