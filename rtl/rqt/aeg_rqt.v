@@ -170,6 +170,7 @@ module aeg_rqt (
   wire [N*2-1:0] trk_home;
   wire [N-1:0] trk_fresh;
   wire [N-1:0] trk_looked;
+  wire [N-1:0] trk_filled;
   wire [N-1:0] trk_learn;
   wire [N*AEG_WAY_W-1:0] trk_way;
   wire [N*SOCKS-1:0] trk_sset;
@@ -366,6 +367,7 @@ module aeg_rqt (
       .trk_addr(trk_addr),
       .trk_vld(trk_vld),
       .trk_looked(trk_looked),
+      .trk_filled(trk_filled),
       .trk_learn(trk_learn),
       .trk_way(trk_way),
       .fresh_rd_addr(fresh_rd_addr_q),
@@ -857,6 +859,7 @@ module aeg_rqt (
           .home_q(trk_home[i*2+:2]),
           .fresh_q(trk_fresh[i]),
           .looked_q(trk_looked[i]),
+          .filled_q(trk_filled[i]),
           .learn_q(trk_learn[i]),
           .way_q(trk_way[i*AEG_WAY_W+:AEG_WAY_W]),
           .sset_q(trk_sset[i*SOCKS+:SOCKS]),

@@ -9,6 +9,7 @@ module aeg_rqt_cam #(
     input wire [N*LINE_W-1:0] trk_addr,
     input wire [N-1:0] trk_vld,
     input wire [N-1:0] trk_looked,
+    input wire [N-1:0] trk_filled,
     input wire [N-1:0] trk_learn,
     input wire [N*WAY_W-1:0] trk_way,
 
@@ -74,7 +75,9 @@ module aeg_rqt_cam #(
     end
   endgenerate
 
-  assign line_busy   = qry_valid && |(trk_vld & trk_looked & qry_line);
+  // a read keeps its line's presence from a SnpInv only until the fill is accepted. a later
+  // SnpInv follows the read's CompAck, and its llc snoop takes the installed line.
+  assign line_busy   = qry_valid && |(trk_vld & trk_looked & ~trk_filled & qry_line);
   assign region_busy = qry_valid && |(trk_vld & qry_region);
 
 endmodule

@@ -98,6 +98,7 @@ module aeg_rqt_trk #(
     output reg [1:0] home_q,
     output reg fresh_q,
     output reg looked_q,
+    output reg filled_q,
     output reg learn_q,
     output reg [WAY_W-1:0] way_q,
     output reg [SOCKS-1:0] sset_q,
@@ -176,6 +177,7 @@ module aeg_rqt_trk #(
       own_q <= 1'b0;
       fresh_q <= 1'b0;
       looked_q <= 1'b0;
+      filled_q <= 1'b0;
       fix_q <= 1'b0;
       replay_q <= 1'b0;
       given_q <= 1'b0;
@@ -279,6 +281,7 @@ module aeg_rqt_trk #(
         end
         ST_FILLW: begin
           if (fill_fire) begin
+            filled_q <= 1'b1;
             st_q <= ST_ACK;
           end
         end
@@ -333,6 +336,7 @@ module aeg_rqt_trk #(
         own_q <= alloc_rd ? req_own : (alloc_wb && wb_dirty);
         fresh_q <= 1'b1;
         looked_q <= 1'b0;
+        filled_q <= 1'b0;
         fix_q <= 1'b0;
         replay_q <= 1'b0;
         given_q <= 1'b0;
