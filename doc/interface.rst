@@ -668,7 +668,10 @@ data (SnpData, M). The writeback trackers are checked in the cycle that the
 lookup result arrives, or, after an LLC snoop, no earlier than the cycle after
 the LLC response is accepted. The search and its timing are given under Unit
 interfaces (Writeback search). A SnpInv clears the line's presence bit unless a
-read tracker of this socket for that line has looked up and not retired.
+read tracker of this socket for that line has looked up and has had no fill
+accepted on ``llc_rsp``, which includes a tracker that dropped its completion
+for a replay. Only the SnpInv of a request that the home ordered before the
+read can arrive in that window, and the fill installs the line after it.
 
 The region-present bit of a snoop response is 1 when the entry is valid with
 any presence bit set, or any tracker of this socket is outstanding in the
@@ -1384,7 +1387,7 @@ Requester and filter
 ``rqt_pin_mask_p2`` has bit w set when an outstanding read tracker recorded
 bank, set and way w equal to the P2 op's. ``rqt_learn_mask_p2`` has bit w set
 when such a tracker found the entry Unknown or allocated it. ``rqt_line_busy_p2`` is high when a
-read tracker of the P2 op's line has looked up and not retired.
+read tracker of the P2 op's line would keep the presence bit from a SnpInv (Snoops).
 ``rqt_region_busy_p2`` is high when any tracker is allocated in the P2 op's
 region. ``rqt_wake_*`` pulses for one cycle with the bank and set of a read
 tracker that retires after having recorded a way. ``rfa_rsv_wake_valid``

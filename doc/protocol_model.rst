@@ -520,12 +520,14 @@ reservation list was changed to translate with one tracker. The switch runs stop
 error, so their state counts depend on the order in which the threads search.
 
 ``msg_race`` reached the 300 s limit in three runs at that load, with 1,280,000, 1,890,000 and
-2,370,000 states searched. It was then run on its own and four threads wide
-(``MODEL_THREADS=4``), with the load average between 15 and 20, and passed with a full search
-of 3,487,917 states in 173 s.
+2,370,000 states searched. It was then run four threads wide (``MODEL_THREADS=4``) with a
+600 s limit, beside simulations with the load average between 18 and 32, and passed with a full
+search of 3,275,403 states in 176 s. The ``HOME_WRITES_DIRTY`` run was made in the same way.
+Only these two runs hold two reads in flight, so only in them can a SnpInv arrive while a read
+tracker of its line is busy.
 
 Every configuration passed and every switch found its error, MC-1 to MC-16. The searches in
-the table took 1,041 s in all, and translating and compiling took several times as long.
+the table took 925 s in all, and translating and compiling took several times as long.
 
 .. list-table:: Model runs (``make model``)
    :header-rows: 1
@@ -539,9 +541,9 @@ the table took 1,041 s in all, and translating and compiling took several times 
      - 101 s
      - no error
    * - ``msg_race``
-     - 3,487,917
-     - 173 s
-     - no error (four threads, on its own, see above)
+     - 3,275,403
+     - 176 s
+     - no error (four threads, see above)
    * - ``msg_backinv``
      - 226,756
      - 38 s
@@ -595,8 +597,8 @@ the table took 1,041 s in all, and translating and compiling took several times 
      - 2 s
      - MC-2 found, stale fill
    * - ``HOME_WRITES_DIRTY`` false (``msg_race``)
-     - 2,515,041
-     - 167 s
+     - 1,519,184
+     - 48 s
      - MC-3 found, stale fill
    * - ``FLUSH_AFTER_READS`` false (``msg_leave``)
      - 3,041

@@ -316,6 +316,12 @@ begin
   return sock[s].rd.st != RFree & sock[s].rd.r = r & sock[s].rd.l = l;
 end;
 
+-- a read that has looked up and has had no fill, the one whose line a SnpInv leaves present
+function rd_unfilled_line(s: socket; r: region; l: line): boolean;
+begin
+  return sock[s].rd.st = RWait & sock[s].rd.r = r & sock[s].rd.l = l;
+end;
+
 function wb_busy_line(s: socket; r: region; l: line): boolean;
 begin
   return sock[s].wb.st != WFree & sock[s].wb.r = r & sock[s].wb.l = l;
@@ -551,7 +557,7 @@ begin
     if sock[s].ent.st = RPrv then
       sock[s].ent.st := RShr;
     end;
-    if op = SnpInv & !rd_busy_line(s, r, l) then
+    if op = SnpInv & !rd_unfilled_line(s, r, l) then
       sock[s].ent.presence[l] := false;
     end;
   end;
