@@ -35,7 +35,7 @@ mkdir -p "$build"
 exec 9>"$build/.lock"
 flock 9
 if [ ! -x "$build/sim" ] || [ "$(cat "$build/command" 2>/dev/null)" != "${cmd[*]}" ] ||
-   [ -n "$(find "$root/rtl" "$root/dv" -newer "$build/sim" -name '*.*v' -print -quit)" ]; then
+   [ -n "$(find "$root/rtl" "$root/dv" -newer "$build/sim" \( -name '*.*v' -o -name '*.svh' -o -name '*.vh' \) -print -quit)" ]; then
   start=$SECONDS
   (cd "$root" && "${cmd[@]}" -j "${VERILATOR_JOBS:-3}") > "$build/build.log" 2>&1 ||
     { tail -30 "$build/build.log"; exit 2; }
