@@ -1542,6 +1542,23 @@ per requester and region. The tracker of a request is read from the
        socket 2 alone, and a RdOwn of z by socket 0 must snoop socket 2
        alone. At least one read of socket 2 must be serialized within 6
        cycles of the CompAck (printed as ``close``).
+   * - ``snpinv_after_fill``
+     - 2
+     - Fixed latencies and links of one cycle. Socket 1 reads line x of a
+       new region with RdOwn, and socket 0's RdOwn of x is accepted on
+       ``llc_req`` from 24 cycles before socket 1's fill to 24 cycles after,
+       one cycle apart, with the region homed at socket 0 and then at socket
+       1 (98 trials). A RdOwn taken before the fill waits at the home for socket
+       1's CompAck, so its SnpInv can reach socket 1 while the read waits
+       for its probe merge. The SnpInv must reach socket 1's LLC once,
+       after the fill, and the answer must report the region present.
+       Socket 0 then evicts x and reads x and line 30 of the region
+       together, and both reads must snoop socket 1. Socket 1's LLC holds
+       no line of the region, so both answers must report it absent and x
+       must be answered I without an LLC snoop. The region-present bit is
+       read from the SnpRsp on the link from socket 1, or from the
+       region-present vector of the CompData when socket 1 is the home. The
+       trials that failed are printed as ``stale_cases``.
    * - ``unexpected_line``
      - 3
      - Links at a fixed 300 cycles. Socket 0 has a read (two trials) or a

@@ -515,3 +515,228 @@
     require(learn_checks == 25, "snoops around the merge");
     if (close == 0) error("no read of C was serialized within 6 cycles of A's CompAck");
   endtask
+
+  // llc snoops of socket 1, and what its link to socket 0 says of its hold on a region: the
+  // region-present bit of a snoop answer, or the vector bit of socket 1 in a CompData of its home
+
+  typedef struct {
+    longint cycle;
+    logic [1:0] opc;
+  } llc_snoop_t;
+
+  typedef struct {
+    longint cycle;
+    logic [3:0] opc;
+    logic [1:0] st;
+    bit present;
+  } region_report_t;
+
+  bit after_fill_watch = 0;
+  llc_snoop_t s1_llc_snoops[line_t][$];
+  region_report_t s1_reports[line_t][$];
+  int s1_data_left = 0;
+
+  always @(posedge sock_clk[1]) begin
+    if (!sock_rst_n[1]) begin
+      s1_data_left = 0;
+    end else begin
+      if (after_fill_watch && g_sock[1].u_sock.llc_snp_valid && g_sock[1].u_sock.llc_snp_ready) begin
+        llc_snoop_t snoop;
+        snoop.cycle = cycle;
+        snoop.opc = g_sock[1].u_sock.llc_snp_opc;
+        s1_llc_snoops[g_sock[1].u_sock.llc_snp_addr].push_back(snoop);
+      end
+      if (link_tx_valid[1][0] && link_tx_ready[1][0]) begin
+        logic [255:0] flit;
+        flit = link_tx_flit[1][0];
+        if (s1_data_left != 0) begin
+          s1_data_left--;
+        end else if (flit[1:0] == 2'd1) begin
+          for (int k = 0; k < 3; k++) begin
+            logic [79:0] slot;
+            slot = flit[2+80*k+:80];
+            if (!slot[0]) continue;
+            if (slot[4:1] inside {OPC_COMP_DATA, OPC_SNP_DATA, OPC_WB_DATA}) s1_data_left += 2;
+            if (after_fill_watch && slot[4:1] inside {OPC_SNP_RSP, OPC_SNP_DATA, OPC_COMP_DATA}) begin
+              region_report_t report;
+              report.cycle = cycle;
+              report.opc = slot[4:1];
+              report.st = slot[67:66];
+              report.present = (slot[4:1] == OPC_COMP_DATA) ? slot[63] : slot[68];
+              s1_reports[slot[46:5]].push_back(report);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  function automatic int llc_snoops_since(line_t addr, longint from, int opc = -1);
+    int count;
+    count = 0;
+    if (s1_llc_snoops.exists(addr))
+      foreach (s1_llc_snoops[addr][i])
+        if (s1_llc_snoops[addr][i].cycle >= from && (opc < 0 || s1_llc_snoops[addr][i].opc == 2'(opc))) count++;
+    return count;
+  endfunction
+
+  function automatic void reports_since(line_t addr, longint from, output region_report_t found[$]);
+    found.delete();
+    if (s1_reports.exists(addr))
+      foreach (s1_reports[addr][i]) if (s1_reports[addr][i].cycle >= from) found.push_back(s1_reports[addr][i]);
+  endfunction
+
+  // socket 1's answer to one later snoop of region R from socket 0, against the reference model
+  task automatic check_later_snoop(int home, line_t addr, longint from, bit expect_present, string what,
+                                   output bit stale);
+    region_report_t found[$];
+    ev_t ser;
+    stale = 0;
+    ser = find_event(EV_SER, 0, addr, -1, from);
+    if (ser.cycle < 0 || !ser.sset[1]) begin
+      error($sformatf("%s: s0 read of line=%h did not snoop s1, snoop set %b", what, addr, ser.sset));
+      return;
+    end
+    reports_since(addr, from, found);
+    if (found.size() != 1) begin
+      error($sformatf("%s: %0d answers of s1 for line=%h seen on its link, expected 1", what, found.size(), addr));
+      return;
+    end
+
+    // a home at s0 gets the snoop answer over the link, a home at s1 sends the CompData over it
+    if (home == 0 && (found[0].opc != OPC_SNP_RSP || found[0].st != ST_I))
+      error($sformatf("%s: s1 answered the snoop of line=%h with opcode %0d state %s, expected SnpRsp I", what,
+                      addr, found[0].opc, st_name(found[0].st)));
+    if (home == 1 && found[0].st != ST_E)
+      error($sformatf("%s: s0 granted %s for line=%h, so s1 did not answer I", what, st_name(found[0].st), addr));
+    if (found[0].present != expect_present) begin
+      stale = 1;
+      error($sformatf("%s: s1 reported region present %0d in the answer for line=%h at cycle %0d, its llc holds %0d lines of the region",
+                      what, found[0].present, addr, found[0].cycle,
+                      region_held[1].exists(region_of(addr)) ? region_held[1][region_of(addr)] : 0));
+    end
+    if (state_of(1, addr) == ST_I && llc_snoops_since(addr, from) != 0) begin
+      stale = 1;
+      error($sformatf("%s: snoop of line=%h sent to the llc of s1 at cycle %0d, which does not hold it", what,
+                      addr, s1_llc_snoops[addr][$].cycle));
+    end
+  endtask
+
+  // socket 1 reads x of a new region and socket 0 takes x with RdOwn, so the SnpInv can reach
+  // socket 1 after the fill while its read still waits for CompAck or the probe merge. The llc
+  // gives x up, so later snoops of the region must find socket 1 holding nothing.
+  task automatic test_snpinv_after_fill();
+    int cases;
+    int stale_cases;
+    string stale_list;
+    int fill_after[2];
+    int req_after;
+    setup_system(2);
+    ev_on = 1;
+    steady_links(1);
+    snp_delay_max = 0;
+    rsp_ready_pct = 100;
+    snp_ready_pct = 100;
+    mem_ready_pct = 100;
+    mem_lat_min = 10;
+    mem_lat_max = 10;
+    after_fill_watch = 1;
+    cases = 0;
+    stale_cases = 0;
+    stale_list = "";
+
+    // calibration: cycles from pushing a read to its fill at each home, and to its llc_req
+    for (int home = 0; home < 2; home++) begin
+      line_t y;
+      longint start;
+      y = line_at(region_at(home, 1090 + home), 1);
+      start = cycle;
+      push_read(1, y, 1);
+      wait_filled(1, y, start);
+      drain("calibration");
+      fill_after[home] = int'(find_event(EV_FILL, 1, y, -1, start).cycle - start);
+      req_after = int'(find_event(EV_LLC_REQ, 1, y, -1, start).cycle - start);
+    end
+
+    for (int home = 0; home < 2; home++) begin
+      for (int offset = -24; offset <= 24; offset++) begin
+        region_t region;
+        line_t x;
+        line_t other;
+        longint start;
+        longint filled;
+        longint later;
+        region_report_t found[$];
+        ev_t ser;
+        int lag;
+        bit expect_present;
+        bit stale_x;
+        bit stale_other;
+        string what;
+        region = region_at(home, 1100 + 50 * home + offset + 24);
+        x = line_at(region, 1);
+        other = line_at(region, 30);
+        what = $sformatf("home %0d offset %0d", home, offset);
+
+        // socket 0's llc_req runs from 24 cycles before socket 1's fill to 24 after. A RdOwn
+        // taken before the fill waits at the home for socket 1's CompAck, which gives the
+        // earliest SnpInv. Every start follows socket 1's serialization, so the SnpInv of every
+        // case is sent after the fill.
+        start = cycle;
+        push_read(1, x, 1);
+        while (cycle < start + fill_after[home] + offset - req_after) @(posedge sock_clk[0]);
+        push_read(0, x, 1);
+        wait_filled(1, x, start);
+        wait_filled(0, x, start);
+        drain(what);
+        filled = find_event(EV_FILL, 1, x, -1, start).cycle;
+        lag = int'(find_event(EV_LLC_REQ, 0, x, -1, start).cycle - filled);
+        if (lag != offset)
+          error($sformatf("%s: s0 RdOwn accepted %0d cycles after the fill of s1, calibration gave %0d", what,
+                          lag, offset));
+        ser = find_event(EV_SER, 0, x, -1, start);
+        if (ser.cycle < 0 || !ser.sset[1])
+          error($sformatf("%s: s0 RdOwn of line=%h did not snoop s1, snoop set %b", what, x, ser.sset));
+        if (ser.cycle < find_event(EV_SER, 1, x, -1, start).cycle)
+          error($sformatf("%s: s0 RdOwn of line=%h serialized ahead of the read of s1", what, x));
+        if (llc_snoops_since(x, filled, 1) != 1)
+          error($sformatf("%s: %0d SnpInv of line=%h reached the llc of s1 after its fill, expected 1", what,
+                          llc_snoops_since(x, filled, 1), x));
+        if (state_of(1, x) != ST_I || state_of(0, x) != ST_E)
+          error($sformatf("%s: line=%h ends %s at s1 and %s at s0", what, x, st_name(state_of(1, x)),
+                          st_name(state_of(0, x))));
+        reports_since(x, filled, found);
+        if (found.size() != 1 || !found[0].present)
+          error($sformatf("%s: s1 did not report region present once for the SnpInv of line=%h it held (%0d answers)",
+                          what, x, found.size()));
+
+        // socket 0 gives x up and reads it again with another line of the region. Its entry is
+        // Shared with socket 1 from the RdOwn, so both reads snoop socket 1. No tracker or slot
+        // of socket 1 is busy then, so its region-present bit follows the lines its llc holds.
+        evict_line(0, x);
+        drain(what);
+        expect_present = region_held[1].exists(region) || region_onway[1].exists(region);
+        later = cycle;
+        push_read(0, x, 0);
+        push_read(0, other, 0);
+        wait_filled(0, x, later);
+        wait_filled(0, other, later);
+        drain(what);
+        check_later_snoop(home, other, later, expect_present, what, stale_other);
+        check_later_snoop(home, x, later, expect_present, what, stale_x);
+        check_inclusion(what);
+        if (stale_x || stale_other) begin
+          stale_cases++;
+          stale_list = {stale_list, (stale_list == "") ? "" : ",", $sformatf("h%0d/%0d", home, offset)};
+        end
+        cases++;
+      end
+    end
+    after_fill_watch = 0;
+    check_memory(1);
+    flush_all();
+    check_memory(0);
+    test_counts = $sformatf("fill_after=%0d,%0d stale=%0d stale_cases=%s ", fill_after[0], fill_after[1],
+                            stale_cases, (stale_list == "") ? "none" : stale_list);
+    require(cases == 98, "races");
+  endtask

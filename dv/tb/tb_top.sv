@@ -1593,6 +1593,7 @@ module tb_top;
       "mc10_learn_wake": test_mc10_learn_wake();
       "mc7_mark": test_mc7_mark();
       "mc11_merge_snoop": test_mc11_merge_snoop();
+      "snpinv_after_fill": test_snpinv_after_fill();
       "counters_exact": test_counters_exact(2);
       "counters_exact_4s": test_counters_exact(4);
       "reset_traffic_3s": test_reset_traffic_wide(3);
