@@ -267,6 +267,36 @@ Tests are named as bench/test (``make test`` runs them, list in
        others are ready, for a remote socket and for the home's own),
        hom/random_snoop_stall, perf/mode_stop; checker assertions
        ``a_snp_once``, ``a_snp_all_sent`` and ``a_snp_owner`` on every home
+   * - IF-9
+     - Socket 1 reads X of a new region, homed on socket 0, and its fill is
+       accepted. While the tracker waits for CompAck and its probe merge,
+       socket 0's RdOwn of X sends a SnpInv. The lookup found the tracker
+       outstanding and kept the presence bit, and the LLC snoop then took
+       the line. The bit stayed set until the entry was replaced, every
+       snoop of X reached the LLC, and every response reported the region
+       present, so no other socket could relearn Private.
+     - filter imprecision (no data wrong)
+     - A SnpInv keeps the presence bit only for a read tracker of the line
+       that has looked up and has had no fill accepted, which covers the
+       upgrade race where the SnpInv reaches the LLC ahead of the fill. A
+       SnpInv ordered after the read follows its CompAck.
+     - top/snpinv_after_fill (socket 0's RdOwn of X from 24 cycles before to
+       24 after socket 1's fill, with either socket as the home, 98 cases;
+       with the former rule 20 of them fail, all with socket 1 as the home)
+   * - IF-10
+     - The constraints gave 400 ps at the bridge's ports and 300 ps between
+       units, but the partner's or neighbour's register may clock 50 ps
+       later at launch or earlier at capture. Every port path was signed off
+       with 50 ps more setup slack than the interface gives it, and a path
+       from input to output with 100 ps more. The layout estimate of the
+       full-size synthesis also credited inputs with its own clock tree.
+     - timing sign-off optimistic
+     - The maximum delays are 450 ps at the bridge's ports and 350 ps
+       between units, and the full-size synthesis sets the clock latency to
+       zero so that its estimate counts the port delays from the registers'
+       clock.
+     - ``make synth`` (layout estimate) and ``make pnr`` of every unit and
+       of the whole bridge under these budgets (README, Measured results)
    * - CR-1
      - A read and a writeback of one line are taken by the home in the same
        cycle. The line search runs a cycle later and leaves out the entries
