@@ -370,12 +370,371 @@ package aeg_ref_pkg;
       error($sformatf("swmr broken at %s line=%h:%s", event_name, addr, text));
   endfunction
 
+  // filter precision at the ports
+  // an llc snoop answered I, and a snoop response with the region-present bit, are allowed only
+  // where one of these spans of the snooped socket meets the time from the serialization of the
+  // snoop's read to the port event
+  typedef enum int {
+    SPAN_HELD,
+    SPAN_FILL,
+    SPAN_READ,
+    SPAN_WB,
+    SPAN_CLEAR,
+    SPAN_BINV,
+    SPAN_SHARED
+  } span_kind_t;
+
+  typedef struct {
+    span_kind_t kind;
+    longint from;
+    longint upto;
+    bit behind;
+  } span_t;
+
+  typedef struct {
+    line_t addr;
+    bit [1:0] opc;
+    longint sent;
+    longint ser;
+    bit [1:0] found;
+  } llc_snoop_t;
+
+  typedef struct {
+    longint cycle;
+    int sock;
+    line_t addr;
+    string text;
+  } note_t;
+
+  localparam longint SPAN_OPEN = 64'h7fff_ffff_ffff_ffff;
+  localparam int LINE_KINDS = (1 << SPAN_HELD) | (1 << SPAN_FILL) | (1 << SPAN_CLEAR) | (1 << SPAN_BINV) |
+      (1 << SPAN_SHARED);
+  localparam int REGION_KINDS = LINE_KINDS | (1 << SPAN_READ) | (1 << SPAN_WB);
+
+  // a read tracker retires after its CompAck once its probe merges have their results, and an
+  // eviction's filter op waits for an older read tracker of its line to retire
+  localparam longint MERGE_SLACK = 64;
+  localparam longint EVICT_SLACK = 64;
+  localparam longint BINV_SLACK = 8;
+  localparam longint WB_SLACK = 8;
+  localparam int PREC_SHOWN = 4;
+
+  span_t spans[MAX_SOCKS][line_t][$];
+  bit region_lines[MAX_SOCKS][region_t][line_t];
+  llc_snoop_t llc_snoop_rec[MAX_SOCKS][int];
+  longint ser_at[line_t];
+  bit [3:0] ser_set_at[line_t];
+
+  // the last way a socket gave a line up whose presence bit must then be clear, and the cycle
+  // from which a later clear of the bit is certain
+  string suspect[MAX_SOCKS][line_t];
+  longint suspect_at[MAX_SOCKS][line_t];
+  longint suspect_until[MAX_SOCKS][line_t];
+
+  note_t notes[region_t][$];
+
+  bit prec_strict = 0;
+  longint prec_llc_snoops = 0;
+  longint prec_llc_i = 0;
+  longint prec_llc_flagged = 0;
+  longint prec_rsp = 0;
+  longint prec_rsp_present = 0;
+  longint prec_rsp_flagged = 0;
+  int prec_causes[string];
+  longint prec_llc_reason[7] = '{default: 0};
+  longint prec_clear_gap = 0;
+  longint prec_rsp_reason[7] = '{default: 0};
+
+  function automatic void note(int sock, line_t addr, string text);
+    region_t region;
+    region = region_of(addr);
+    notes[region].push_back('{cycle, sock, addr, text});
+    while (notes[region].size() > 600 || notes[region][0].cycle < cycle - 20_000) void'(notes[region].pop_front());
+  endfunction
+
+  function automatic void span_open(int sock, line_t addr, span_kind_t kind, longint upto = SPAN_OPEN,
+                                    bit behind = 0);
+    span_t list[$];
+    span_t span;
+    if (spans[sock].exists(addr)) list = spans[sock][addr];
+    span.kind = kind;
+    span.from = cycle;
+    span.upto = upto;
+    span.behind = behind;
+    spans[sock][addr] = list.find(s) with (s.upto >= cycle - 50_000);
+    spans[sock][addr].push_back(span);
+    region_lines[sock][region_of(addr)][addr] = 1;
+  endfunction
+
+  function automatic void span_close(int sock, line_t addr, span_kind_t kind, longint upto);
+    span_t list[$];
+    if (!spans[sock].exists(addr)) return;
+    list = spans[sock][addr];
+    foreach (list[i]) if (list[i].kind == kind && list[i].upto == SPAN_OPEN) list[i].upto = upto;
+    spans[sock][addr] = list;
+  endfunction
+
+  // the latest end of a span of one kind, SPAN_OPEN while one is open, or -1
+  function automatic longint span_end(int sock, line_t addr, span_kind_t kind);
+    span_t list[$];
+    longint last;
+    last = -1;
+    if (!spans[sock].exists(addr)) return last;
+    list = spans[sock][addr];
+    foreach (list[i]) if (list[i].kind == kind && list[i].upto > last) last = list[i].upto;
+    return last;
+  endfunction
+
+  // the first kind, in declaration order, of a span that meets the time, or -1
+  function automatic int span_meets(int sock, line_t addr, int kinds, longint from, longint upto);
+    span_t list[$];
+    int first;
+    first = -1;
+    if (!spans[sock].exists(addr)) return first;
+    list = spans[sock][addr];
+    foreach (list[i])
+      if (kinds[list[i].kind] && list[i].from <= upto && list[i].upto >= from)
+        if (first < 0 || int'(list[i].kind) < first) first = int'(list[i].kind);
+    return first;
+  endfunction
+
+  // the read of the line whose fill came before the snoop reached the llc, and whose tracker
+  // was still allocated when the snoop's read was serialized
+  function automatic bit read_after_fill(int sock, line_t addr, longint ser, longint sent);
+    span_t list[$];
+    if (!spans[sock].exists(addr)) return 0;
+    list = spans[sock][addr];
+    foreach (list[i]) begin
+      if (list[i].kind != SPAN_READ || list[i].from > sent || list[i].upto < ser) continue;
+      foreach (list[j])
+        if (list[j].kind == SPAN_FILL && list[j].from == list[i].from && list[j].upto <= sent) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic void set_suspect(int sock, line_t addr, string how);
+    suspect[sock][addr] = how;
+    suspect_at[sock][addr] = cycle;
+    suspect_until[sock][addr] = SPAN_OPEN;
+  endfunction
+
+  // a snoop response reports the entry as its lookup found it, so a suspect stays a cause for
+  // snoops whose reads were serialized before the clear
+  function automatic void clear_suspect(int sock, line_t addr);
+    if (suspect_until[sock].exists(addr) && suspect_until[sock][addr] == SPAN_OPEN) suspect_until[sock][addr] = cycle;
+  endfunction
+
+  function automatic void show_notes(region_t region, line_t addr, bit whole_region, longint from,
+                                     longint upto);
+    note_t list[$];
+    if (!notes.exists(region)) return;
+    list = notes[region];
+    foreach (list[i]) begin
+      if (list[i].cycle < from || list[i].cycle > upto) continue;
+      if (!whole_region && list[i].addr != addr) continue;
+      $display("PRECISION   %0d s%0d line=%h %s", list[i].cycle, list[i].sock, list[i].addr, list[i].text);
+    end
+  endfunction
+
+  function automatic void prec_flag(int sock, line_t addr, bit whole_region, longint from, string what);
+    string cause;
+    string text;
+    region_t region;
+    bit seen[string];
+    line_t gone[$];
+    region = region_of(addr);
+    if (whole_region) begin
+      if (region_lines[sock].exists(region))
+        foreach (region_lines[sock][region][a])
+          if (suspect[sock].exists(a) && suspect_until[sock][a] >= from) gone.push_back(a);
+    end else if (suspect[sock].exists(addr) && suspect_until[sock][addr] >= from) begin
+      gone.push_back(addr);
+    end
+    cause = "";
+    foreach (gone[i]) seen[suspect[sock][gone[i]]] = 1;
+    foreach (seen[how]) cause = (cause == "") ? how : {cause, "+", how};
+    if (cause == "") cause = "unexplained";
+    cause = {whole_region ? "region_present:" : "llc_snoop_i:", cause};
+    if (prec_causes.exists(cause)) prec_causes[cause]++;
+    else prec_causes[cause] = 1;
+    text = $sformatf("s%0d %s line=%h region=%h read serialized at %0d, cause %s", sock, what, addr, region,
+                     from, cause);
+    if (prec_strict) error({"precision: ", text});
+    if (prec_causes[cause] > PREC_SHOWN) return;
+    $display("PRECISION cycle=%0d %s", cycle, text);
+    foreach (gone[i]) begin
+      $display("PRECISION  line=%h given up by %s at %0d", gone[i], suspect[sock][gone[i]],
+               suspect_at[sock][gone[i]]);
+      show_notes(region, gone[i], 0, suspect_at[sock][gone[i]] - 300, suspect_at[sock][gone[i]] + 100);
+    end
+    $display("PRECISION  %s events in the last 500 cycles", whole_region ? "region" : "line");
+    show_notes(region, addr, whole_region, cycle - 500, cycle);
+  endfunction
+
+  // a snoop response leaving the snooped socket, or the home's own answer seen in its CompData
+  function automatic void prec_response(int sock, line_t addr, bit present, string what);
+    longint from;
+    region_t region;
+    prec_rsp++;
+    note(sock, addr, $sformatf("%s region present %0d", what, present));
+    if (!present) return;
+    prec_rsp_present++;
+    from = ser_at.exists(addr) ? ser_at[addr] : cycle;
+    region = region_of(addr);
+    if (region_lines[sock].exists(region)) begin
+      int best;
+      best = -1;
+      foreach (region_lines[sock][region][a]) begin
+        int kind;
+        kind = span_meets(sock, a, REGION_KINDS, from, cycle);
+        if (kind >= 0 && (best < 0 || kind < best)) best = kind;
+      end
+      if (best >= 0) begin
+        prec_rsp_reason[best]++;
+        return;
+      end
+    end
+    prec_rsp_flagged++;
+    prec_flag(sock, addr, 1, from, {what, " with region present"});
+  endfunction
+
+  // llc_req accepted
+  function automatic void prec_read(int sock, line_t addr, bit own);
+    span_open(sock, addr, SPAN_FILL);
+    span_open(sock, addr, SPAN_READ);
+    span_close(sock, addr, SPAN_SHARED, cycle);
+    clear_suspect(sock, addr);
+    note(sock, addr, own ? "llc_req RdOwn" : "llc_req RdShared");
+  endfunction
+
+  // llc_wb accepted
+  function automatic void prec_evict(int sock, line_t addr, bit dirty);
+    longint retired;
+    retired = span_end(sock, addr, SPAN_READ);
+    if (dirty) begin
+      span_open(sock, addr, SPAN_WB);
+      span_open(sock, addr, SPAN_CLEAR);
+    end else if (retired == SPAN_OPEN) begin
+      span_open(sock, addr, SPAN_CLEAR, SPAN_OPEN, 1);
+    end else begin
+      span_open(sock, addr, SPAN_CLEAR, ((retired > cycle) ? retired : cycle) + EVICT_SLACK);
+    end
+    set_suspect(sock, addr, dirty ? "wb_dirty" : "evict_clean");
+    note(sock, addr, dirty ? "llc_wb WbDirty" : "llc_wb EvictClean");
+  endfunction
+
+  // the retiring CompAck of a read, after its fill
+  function automatic void prec_retire(int sock, line_t addr);
+    span_t list[$];
+    span_close(sock, addr, SPAN_READ, cycle + MERGE_SLACK);
+    if (!spans[sock].exists(addr)) return;
+    list = spans[sock][addr];
+    foreach (list[i])
+      if (list[i].kind == SPAN_CLEAR && list[i].behind && list[i].upto == SPAN_OPEN)
+        list[i].upto = cycle + MERGE_SLACK + EVICT_SLACK;
+    spans[sock][addr] = list;
+  endfunction
+
+  // WbReq sent, after the writeback tracker has cleared the presence bit
+  function automatic void prec_wb_req(int sock, line_t addr);
+    span_close(sock, addr, SPAN_CLEAR, cycle + 2);
+    note(sock, addr, "WbReq");
+  endfunction
+
+  // llc_snp accepted
+  function automatic void prec_llc_snoop(int sock, bit [1:0] opc, line_t addr, logic [8:0] tag);
+    llc_snoop_rec[sock][int'(tag)] = '{addr, opc, cycle, ser_at.exists(addr) ? ser_at[addr] : cycle, ST_I};
+    if (opc == 2'd2) span_open(sock, addr, SPAN_BINV);
+    else prec_llc_snoops++;
+    note(sock, addr, $sformatf("llc_snp %s tag=%h", (opc == 2'd0) ? "SnpShared" : (opc == 2'd1) ? "SnpInv" : "BackInv",
+                               tag));
+  endfunction
+
+  // the llc model answers a snoop, leaving the line in state next
+  function automatic void prec_llc_answer(int sock, logic [8:0] tag, bit [1:0] found, bit [1:0] next);
+    llc_snoop_t rec;
+    if (!llc_snoop_rec[sock].exists(int'(tag))) return;
+    rec = llc_snoop_rec[sock][int'(tag)];
+    llc_snoop_rec[sock][int'(tag)].found = found;
+    note(sock, rec.addr, $sformatf("llc_snp_rsp tag=%h found %s, left %s", tag, st_name(found), st_name(next)));
+    if (rec.opc != 2'd2 && found == ST_I) begin
+      int kind;
+      prec_llc_i++;
+      kind = span_meets(sock, rec.addr, LINE_KINDS, rec.ser, cycle);
+      if (kind == SPAN_CLEAR) begin
+        span_t list[$];
+        list = spans[sock][rec.addr];
+        foreach (list[i])
+          if (list[i].kind == SPAN_CLEAR && list[i].from <= cycle && list[i].upto >= rec.ser &&
+              rec.sent - list[i].from > prec_clear_gap)
+            prec_clear_gap = rec.sent - list[i].from;
+      end
+      if (kind >= 0) prec_llc_reason[kind]++;
+      else begin
+        prec_llc_flagged++;
+        prec_flag(sock, rec.addr, 0, rec.ser, $sformatf("llc %s answered I", (rec.opc == 2'd0) ? "SnpShared" : "SnpInv"));
+      end
+    end
+    case (rec.opc)
+      2'd0: if (found != ST_I && next == ST_I) span_open(sock, rec.addr, SPAN_SHARED);
+      2'd1: begin
+        span_close(sock, rec.addr, SPAN_SHARED, cycle);
+        if (found != ST_I)
+          set_suspect(sock, rec.addr, read_after_fill(sock, rec.addr, rec.ser, rec.sent) ? "snpinv_read_not_retired" : "snpinv");
+        else clear_suspect(sock, rec.addr);
+      end
+      default: begin
+        span_close(sock, rec.addr, SPAN_SHARED, cycle);
+        set_suspect(sock, rec.addr, "backinv");
+      end
+    endcase
+  endfunction
+
+  // llc_snp_rsp accepted
+  function automatic void prec_llc_accepted(int sock, logic [8:0] tag);
+    llc_snoop_t rec;
+    if (!llc_snoop_rec[sock].exists(int'(tag))) return;
+    rec = llc_snoop_rec[sock][int'(tag)];
+    llc_snoop_rec[sock].delete(int'(tag));
+    if (rec.opc != 2'd2) return;
+    span_close(sock, rec.addr, SPAN_BINV, cycle + BINV_SLACK);
+    if (rec.found == ST_M) span_open(sock, rec.addr, SPAN_WB);
+  endfunction
+
+  function automatic void prec_summary();
+    $display("PRECISION llc_snoops=%0d answered_i=%0d flagged=%0d responses=%0d region_present=%0d flagged=%0d",
+             prec_llc_snoops, prec_llc_i, prec_llc_flagged, prec_rsp, prec_rsp_present, prec_rsp_flagged);
+    $display("PRECISION allowed llc answers I by held=%0d fill=%0d clear=%0d binv=%0d shared=%0d",
+             prec_llc_reason[SPAN_HELD], prec_llc_reason[SPAN_FILL], prec_llc_reason[SPAN_CLEAR],
+             prec_llc_reason[SPAN_BINV], prec_llc_reason[SPAN_SHARED]);
+    $display("PRECISION longest gap from an eviction to an llc snoop it allows %0d", prec_clear_gap);
+    $display("PRECISION allowed region present by held=%0d fill=%0d read=%0d wb=%0d clear=%0d binv=%0d shared=%0d",
+             prec_rsp_reason[SPAN_HELD], prec_rsp_reason[SPAN_FILL], prec_rsp_reason[SPAN_READ],
+             prec_rsp_reason[SPAN_WB], prec_rsp_reason[SPAN_CLEAR], prec_rsp_reason[SPAN_BINV],
+             prec_rsp_reason[SPAN_SHARED]);
+    foreach (prec_causes[cause]) $display("PRECISION cause %s count=%0d", cause, prec_causes[cause]);
+  endfunction
+
+  function automatic void prec_reset();
+    for (int s = 0; s < MAX_SOCKS; s++) begin
+      spans[s].delete();
+      region_lines[s].delete();
+      llc_snoop_rec[s].delete();
+      suspect[s].delete();
+      suspect_at[s].delete();
+      suspect_until[s].delete();
+    end
+    ser_at.delete();
+    ser_set_at.delete();
+  endfunction
+
   function automatic void install(int sock, line_t addr, bit [1:0] st, data_t data);
     if (!held[sock].exists(addr)) begin
       region_t region;
       region = region_of(addr);
       if (region_held[sock].exists(region)) region_held[sock][region]++;
       else region_held[sock][region] = 1;
+      span_open(sock, addr, SPAN_HELD);
     end
     held[sock][addr] = st;
     held_data[sock][addr] = data;
@@ -387,6 +746,7 @@ package aeg_ref_pkg;
       region = region_of(addr);
       held[sock].delete(addr);
       held_data[sock].delete(addr);
+      span_close(sock, addr, SPAN_HELD, cycle);
       region_held[sock][region]--;
       if (region_held[sock][region] == 0) region_held[sock].delete(region);
     end
@@ -426,6 +786,8 @@ package aeg_ref_pkg;
       error($sformatf("fill s%0d line=%h with no serialization seen at any home", sock, addr));
     end
     clear_onway(sock, addr);
+    span_close(sock, addr, SPAN_FILL, cycle);
+    note(sock, addr, $sformatf("llc_rsp fill %s", st_name(st)));
     install(sock, addr, st, data);
     fill_cycle[sock][addr] = cycle;
     log_event(EV_FILL, sock, -1, addr, st == ST_S, 4'd0);
@@ -454,6 +816,7 @@ package aeg_ref_pkg;
 
   // eviction accepted on llc_wb
   function automatic void evicted(int sock, line_t addr, bit dirty);
+    prec_evict(sock, addr, dirty);
     if (dirty) begin
       wb_dirty++;
       wb_open[sock][addr] = 0;
@@ -506,6 +869,9 @@ package aeg_ref_pkg;
       if (s != rsoc && sset[s] && wb_open[s].exists(addr)) wb_open[s][addr]++;
     end
     log_event(EV_SER, rsoc, home, addr, rd_own, sset);
+    ser_at[addr] = cycle;
+    ser_set_at[addr] = sset;
+    note(rsoc, addr, $sformatf("%s serialized at home s%0d, snoop set %b", rd_own ? "RdOwn" : "RdShared", home, sset));
     last_ser_home = home;
     last_ser_addr = addr;
     last_ser_rsoc = rsoc;
@@ -514,7 +880,10 @@ package aeg_ref_pkg;
   endfunction
 
   // completion sent by a home
-  function automatic void comp_data(int home, int dst, line_t addr);
+  function automatic void comp_data(int home, int dst, line_t addr, bit [3:0] present = 4'd0);
+    note(dst, addr, $sformatf("CompData from home s%0d, region present %b", home, present));
+    if (ser_set_at.exists(addr) && ser_set_at[addr][home])
+      prec_response(home, addr, present[home], "local snoop answer");
     if (!onway[dst].exists(addr)) begin
       region_t region;
       region = region_of(addr);
@@ -527,6 +896,8 @@ package aeg_ref_pkg;
   // a CompAck for a completion that was not filled means it was dropped
   function automatic void comp_ack(int sock, line_t addr);
     log_event(EV_ACK, sock, -1, addr, onway[sock].exists(addr), 4'd0);
+    note(sock, addr, onway[sock].exists(addr) ? "CompAck, completion dropped" : "CompAck");
+    if (!onway[sock].exists(addr)) prec_retire(sock, addr);
     if (onway[sock].exists(addr)) begin
       dropped++;
       clear_onway(sock, addr);
@@ -559,6 +930,9 @@ package aeg_ref_pkg;
         if (cycle - copy_first[src][addr] > 16) split_late++;
       end
     end
+    if (slot[4:1] == 4'd5 || slot[4:1] == 4'd10)
+      prec_response(src, addr, slot[68], $sformatf("%s %s on link", (slot[4:1] == 4'd5) ? "SnpRsp" : "SnpData",
+                                                   st_name(slot[67:66])));
     if (slot[4:1] == 4'd6 && fill_cycle[src].exists(addr)) begin
       if (cycle - fill_cycle[src][addr] > ack_after_fill_max[src])
         ack_after_fill_max[src] = cycle - fill_cycle[src][addr];
@@ -570,6 +944,8 @@ package aeg_ref_pkg;
   // WbData sent, cancelled when a snoop took the data
   function automatic void wb_data_sent(int sock, line_t addr, bit cancelled);
     log_event(EV_WB_DATA, sock, -1, addr, cancelled, 4'd0);
+    span_close(sock, addr, SPAN_WB, cycle + WB_SLACK);
+    note(sock, addr, cancelled ? "WbData cancelled" : "WbData");
     if (cancelled) cov_wb_cancelled++;
     if (cancelled && wb_open[sock].exists(addr) && wb_open[sock][addr] >= 2) cov_given_twice++;
     wb_open[sock].delete(addr);
@@ -592,6 +968,7 @@ package aeg_ref_pkg;
       cmd_q[s].delete();
     end
     golden = memory;
+    prec_reset();
   endfunction
 
 endpackage

@@ -26,7 +26,7 @@ module aeg_tb_hom_chk (
       if (ser_valid)
         serialized(int'(socket_id), ser_addr, ser_opc[0], int'(ser_rsoc), int'(ser_rid), ser_sset);
       if (rsp_valid && rsp_ready && rsp_msg[0] && rsp_msg[4:1] == 4'd9)
-        comp_data(int'(socket_id), int'(rsp_dst), rsp_msg[46:5]);
+        comp_data(int'(socket_id), int'(rsp_dst), rsp_msg[46:5], rsp_msg[65:62]);
     end
   end
 

@@ -259,6 +259,7 @@ module aeg_tb_llc #(
     end
     if (found != ST_I) snooped(SOCK, snoop.addr, next);
     else snoops_llc++;
+    prec_llc_answer(SOCK, snoop.tag, found, next);
     llc_snp_rsp_valid <= 1'b1;
     llc_snp_rsp_tag <= snoop.tag;
     llc_snp_rsp_state <= found;
@@ -299,6 +300,7 @@ module aeg_tb_llc #(
       if (llc_req_valid && llc_req_ready) begin
         if (trace) $display("%0d s%0d llc_req own=%0d line=%h", cycle, SOCK, llc_req_opc, llc_req_addr);
         count_read(llc_req_addr);
+        prec_read(SOCK, llc_req_addr, llc_req_opc);
         llc_req_valid <= 1'b0;
         reads_issued++;
         log_event(EV_LLC_REQ, SOCK, -1, llc_req_addr, llc_req_opc, 4'd0);
@@ -353,6 +355,7 @@ module aeg_tb_llc #(
             end
         end
         tag_busy[llc_snp_tag] = 1;
+        prec_llc_snoop(SOCK, llc_snp_opc, llc_snp_addr, llc_snp_tag);
         snoop.tag = llc_snp_tag;
         snoop.addr = llc_snp_addr;
         snoop.opc = llc_snp_opc;
@@ -369,6 +372,7 @@ module aeg_tb_llc #(
         if (trace)
           $display("%0d s%0d llc_snp_rsp tag=%h state=%0d", cycle, SOCK, llc_snp_rsp_tag, llc_snp_rsp_state);
         llc_snp_rsp_valid <= 1'b0;
+        prec_llc_accepted(SOCK, llc_snp_rsp_tag);
       end
 
       // a presented eviction holds back snoop answers for its line

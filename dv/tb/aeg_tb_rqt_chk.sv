@@ -18,6 +18,7 @@ module aeg_tb_rqt_chk (
     if (rst_n) begin
       if (req_valid && req_ready && req_msg[4:1] <= 4'd1)
         request_sent(int'(socket_id), req_msg[46:5], req_msg[1], req_msg[68]);
+      if (req_valid && req_ready && req_msg[4:1] == 4'd2) prec_wb_req(int'(socket_id), req_msg[46:5]);
       if (rsp_valid && rsp_ready && rsp_msg[4:1] == 4'd6) comp_ack(int'(socket_id), rsp_msg[46:5]);
       if (rsp_valid && rsp_ready && rsp_msg[4:1] == 4'd11)
         wb_data_sent(int'(socket_id), rsp_msg[46:5], rsp_msg[68]);

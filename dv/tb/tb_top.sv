@@ -1482,6 +1482,7 @@ module tb_top;
              cov_race_ordered, cov_sweep_points, cov_snoop_behind_binv, cov_snoop_after_dirty_binv,
              cov_given_twice, cov_dirty_replay, cov_binv_dirty_over4, cov_same_set_pair,
              cov_slot_wake, cov_rsp_reordered);
+    prec_summary();
     if (latency >= 0) summary = {$sformatf("latency_cycles=%0d ", latency), summary};
     summary = {test_counts, summary};
     // a checker self-test passes when its injected fault was reported
@@ -1522,6 +1523,9 @@ module tb_top;
     void'($value$plusargs("max_cycles=%d", max_cycles));
     seed = seed_value;
     trace = $test$plusargs("trace");
+    // the random rows fail on an imprecise presence answer, the others only report it
+    prec_strict = test_name.substr(0, 6) == "random_" || test_name.substr(0, 12) == "reset_traffic" ||
+        test_name inside {"epoch_random", "mask_random", "leave_random"};
     snoop_data_check = 1;
     rng_seed(seed_value);
 
