@@ -289,6 +289,17 @@ It receives events from the LLC models and from the bound monitors.
      - at the end
      - Memory holds the golden value of every line that no LLC holds in M.
        After the final flush this holds for every line.
+   * - Filter precision
+     - every LLC snoop answered I, and every snoop answer with the
+       region-present bit set (SnpRsp or SnpData on a link, or a home's own
+       answer in the set field of its CompData)
+     - Allowed only while the snooped socket has a reason that the
+       specification gives: a read of the line from its lookup to its fill, an
+       eviction until its filter op, a writeback tracker until WbData, a
+       BackInv until its response, a line given up to a SnpShared until a
+       SnpInv, BackInv or new read of it, and for the region bit also a read
+       tracker until it retires. The random tests fail on any other case, and
+       the directed tests only report it.
    * - Port rules
      - every cycle
      - Valid and payload are held until the transfer on ``llc_rsp``,
@@ -312,6 +323,14 @@ serialization. A later serialization of the same request (its replay) replaces
 the record. A completion counts as on its way from its transfer on the home's
 ``hom_rsp`` channel until the fill is accepted, or until the requester sends
 CompAck without a fill, which marks a dropped completion.
+
+The specification bounds neither the retirement of a read after CompAck nor
+the filter op of an eviction, which waits behind an older read tracker of its
+line, so the precision check allows each 64 cycles, and a BackInv 8 cycles
+after its response reaches the bridge. The longest of these gaps seen in the
+random tests was 142 cycles, from an eviction held behind its read to an LLC
+snoop, which the hold behind the read covers. A flagged case is printed with
+the events of its line and region and the way the LLC gave the line up.
 
 The filter contents are read from the bank macro models at
 ``g_sock[s].u_sock.u_bridge.u_rfa.g_bank[b].u_ram.g_macro[m].u_macro.mem[set]``,
