@@ -776,11 +776,12 @@ and the free picks take the staged tracker and entry from registered one-hot
 vectors. The local request still reaches the arrival pick in the cycle it is
 offered, so the path still crosses three units, but it ends in the arrival
 stage registers, the serialized request register, the memory request
-register and the pick's priority. Its worst endpoint is a writeback stage
-register at +2.8 ps at seed 0 and the memory request address at +7.6 ps at
-seed 1. These two figures come from a report of the paths that start at the
-local queues' room registers, run by hand on the same sources and seeds as
-``make synth``, which does not report them. The misses left in
+register and the pick's priority. Its worst endpoint is the memory request
+address, which misses by 22.2 ps at seed 0 and by 4.5 ps at seed 1 before
+repair, while the layout estimate meets the clock on it at both seeds. These
+two figures come from a report of the paths that start at the local queues'
+room registers, run by hand on the netlists of ``make synth``, which does
+not report them. The misses left in
 that row lie within the unit: the serialization pick from the read tracker
 state into its own priority (-182.0 ps at seed 0, -121.3 ps before the
 changes) and the snoop pick into the snoop message register (-77.9 ps at
@@ -923,13 +924,13 @@ on that valid, back into the count of a receive read queue. The home's ready
 arrives at 1,440 ps there, and the count still takes six gates after it. The
 same path ends at -212.1 ps in the home's read trackers in that run.
 
-Since the home takes its trackers from the arrival stage, the worst link
-paths in ``make synth`` are of this kind at both seeds: from the room
-register of the local read queue through the requester and the home's ready
-into the count, filled state and write pointer of a local queue (-26.4 ps at
-seed 0, -21.0 ps at seed 1), and into the count of a receive writeback queue
-(-13.8 ps at seed 1). They remain because the home's ready to a queue head
-depends on the local valid of the same cycle.
+Paths of this kind, from the room register of the local read queue through
+the requester and the home's ready into the count of a receive writeback
+queue (seed 0) or of the local read queue (seed 1), meet the clock before
+repair in ``make synth`` by 21.7 and 4.3 ps. They stay long because the
+home's ready to a queue head depends on the local valid of the same cycle.
+The worst link paths run from the transmit class rotation into the
+transmit flit (-3.1 ps at seed 0, -121.9 ps at seed 1).
 
 Configuration (aeg_cfg)
 -----------------------
@@ -1053,23 +1054,46 @@ clock of the same period that no pin carries, and it has setup checks only.
 The budgets do not add up to the full design for a path that crosses three
 or more units. Such paths are timed by the whole-bridge layout below and by
 the layout estimate of the full-size synthesis (``make synth``), which adds
-wires, the clock tree and port buffers to the synthesized netlist of
-``aeg_top``. On this design the estimate met the clock with 14 and 43 ps to
-spare on seeds 0 and 1, and ``make synth`` fails when the estimate of any
-seed is negative or missing.
+wires and port buffers to the synthesized netlist of ``aeg_top``, and
+``make synth`` fails when the estimate of any seed is negative or missing.
 
 The full-size synthesis takes the budgets of the top-level ports from
 ``syn/aeg_top.sdc``, where the clock is ideal and the 450 ps count from the
 edge at the registers. The constraints set the clock latency to zero, because
 the layout estimate would otherwise place the registers at the end of its own
-clock tree (272 ps on this design) while the port delays still counted from
+clock tree (272 ps for this bridge) while the port delays still counted from
 the clock port, which takes inputs to arrive that much earlier than the
 interface allows. The estimate therefore checks the port budgets as the
-interface states them. Before repair, two port paths miss on this design: the
-memory response tag into the home's line buffer (-24.8 and -40.5 ps on seeds
-0 and 1) and ``llc_req_valid`` through the acceptance into the requester's
-tracker state (-19.1 ps on seed 0). Every other port path meets its budget,
-the APB read data from ``psel`` with the least to spare (16.7 ps on seed 1).
+interface states them.
+
+With these budgets the estimate met the clock on this design with 48 and
+45 ps to spare on seeds 0 and 1, and every path from or to a top-level port
+met its budget before repair as well. The closest port paths are in the
+table below.
+
+.. list-table:: Closest top-level port paths before repair (``make synth``, ps)
+   :header-rows: 1
+
+   * - Path
+     - Seed 0
+     - Seed 1
+   * - ``llc_req_valid`` through the acceptance into the requester's tracker
+       state
+     - 86.4
+     - 86.1
+   * - ``llc_wb_valid`` into the requester's tracker state
+     - 101.4
+     - 179.1
+   * - ``mem_req_ready`` into the priority of the home's memory request
+       pick
+     - 175.5
+     - 134.1
+   * - ``mem_rsp_tag`` into the write enables of the home's line buffer
+     - 234.4
+     - 212.9
+   * - ``paddr`` through the register read into ``prdata`` and ``pslverr``
+     - 242.9
+     - 218.7
 
 Arrays of more than 4,096 bits are built from the PDK's macros through the
 RAM wrappers: the filter banks of ``aeg_rfa`` from twelve single-port

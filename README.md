@@ -135,7 +135,7 @@ target must hold under both.
 | Filtered snoops as a share of broadcast snoops, packet workload | at most 15% | 10.14% under the team simulator, 10.19% under Verilator (seed 1) | `make snoop_ratio` |
 | Longest acceptance stop at a mode change, requests in 40% of cycles | at most 32 cycles | 20 cycles under the team simulator, 3 under Verilator, both at the way-mask reduction (seed 1) | `make mode_stop` |
 | Longest acceptance stop at a mode change, requests in 16% of cycles | at most 32 cycles | 0 cycles under both simulators (seed 1) | `make mode_stop` |
-| Clock, synthesis layout estimate of the full design | 600 MHz (1,667 ps) | met, 8 ps and 52 ps to spare (seeds 0 and 1) | `make synth` |
+| Clock, synthesis layout estimate of the full design | 600 MHz (1,667 ps) | met, 48 ps and 45 ps to spare (seeds 0 and 1) | `make synth` |
 | Clock, routed units at WC and BC | no negative setup or hold slack | met by 7 of the 8 units (table below), missed by `aeg_rqt`, whose router leaves DRC violations (known issues) | `make pnr` |
 | Clock, whole bridge laid out flat at WC and BC | no negative setup or hold slack | not signed off: met after global routing (setup 108.6 ps, hold 10.8 ps), but the router leaves 2,795 DRC violations (known issues) | `make pnr UNITS=aeg_top` |
 | Line and branch coverage of the RTL | at least 90% per unit | 99.8% of lines and 99.6% of branches, lowest unit `aeg_lnk` 98.6% and 97.9%, all 34 cover points hit | `make coverage` |
@@ -145,21 +145,26 @@ the specification gives none, and `doc/verification.rst` derives the 16% row
 from the filter's one op per clock.
 
 `make synth` synthesizes the full-size bridge at the slow corner once per
-seed and fails when the tool's layout estimate of any seed (wires, clock tree
-and port buffers) is negative. Its pre-repair slacks, with ideal clocks and no
+seed and fails when the tool's layout estimate of any seed (wires and port
+buffers) is negative. Its pre-repair slacks, with ideal clocks and no
 buffering of large fan-out nets, are only a guide to where paths are long.
-The two runs gave 492,783 and 490,049 cells.
+The figures below were measured with the port budgets that include the
+partner's 50 ps clock offset (450 ps at the bridge's ports, 350 ps between
+units). The two runs gave 494,110 and 492,780 cells. Every path from or to a
+port of the bridge met its budget before repair, the closest being
+`llc_req_valid` into the requester's tracker state with 86.1 ps to spare
+(Microarchitecture, Port timing).
 
 | Unit | Pre-repair worst setup slack (ps), worst of seeds 0 and 1 | Seed | Path |
 |---|---|---|---|
-| `aeg_hom` | -136.3 | 1 | `mem_rsp_tag` input into the line buffer write address (seed 0: -132.3, serialization pick into its priority) |
-| `aeg_lnk` | -87.2 | 0 | local writeback queue room through the home's ready into a receive queue count |
-| `aeg_rqt` | -71.5 | 0 | free-tracker set into the fixed-pending flag |
-| `aeg_biv` | -69.4 | 0 | sweep's read-valid register into its in-flight flags (`aeg_biv` did not change) |
-| `aeg_rfa` | -46.9 | 0 | reservation live bits into the registered waiter key |
-| `aeg_snp` | 32.1 | 0 | met |
-| `aeg_rse` | 122.2 | 1 | met |
-| `aeg_cfg` | 169.3 | 0 | met |
+| `aeg_lnk` | -121.9 | 1 | transmit class rotation into the transmit flit (seed 0: -3.1, same path) |
+| `aeg_rqt` | -116.6 | 1 | one tracker's state into another tracker's state (seed 0: -25.6, tracker state into the response message pick) |
+| `aeg_rfa` | -100.2 | 1 | reservation take mask into the search valid bits (seed 0: -55.8, same path) |
+| `aeg_hom` | -73.4 | 1 | memory-return bits into the completion pick's priority (seed 0: -46.1, memory-return bits into the line buffer read address) |
+| `aeg_biv` | 42.4 | 1 | met |
+| `aeg_snp` | 48.0 | 1 | met |
+| `aeg_rse` | 93.1 | 1 | met |
+| `aeg_cfg` | 168.3 | 0 | met |
 
 The layout flow (`make pnr`) takes each unit from one configuration
 (`syn/pnr/config.mk`) and one constraint file (`syn/pnr/unit.sdc`), and the
@@ -189,10 +194,11 @@ port, hold repair had inserted 9,167 buffers in `aeg_hom`, 10,951 in
 
 The equivalence checker proved the routed netlists of the seven units above
 equal to their RTL (`make equiv UNIT=... ROUTED=1`). On the seed 0 netlist of
-`make synth`, `make gates` (a four-state run of `top/random_2s` seed 1 with
-200 reads per socket, every fill, snoop set and memory line checked) and
-`make xreset` (every valid, ready, `irq`, `pready` and `pslverr` output known
-once reset is released from unknown values) passed.
+`make synth`, synthesized with the 450 ps and 350 ps port budgets, `make
+gates` (a four-state run of `top/random_2s` seed 1 with 200 reads per
+socket, every fill, snoop set and memory line checked) and `make xreset`
+(every valid, ready, `irq`, `pready` and `pslverr` output known once reset is
+released from unknown values) passed.
 
 `make formal` runs 13 SymbiYosys proofs of the link queues, credit counters,
 blocked-line order, tracker pools and tracker-id reuse, the filter arbiter and
@@ -220,8 +226,8 @@ whole bridge, and `make equiv ROUTED=1` of the seven units that routed.
 - Layout: `aeg_rqt` has no passing layout. It was laid out three times on this design under the port constraints of this release (`make pnr UNITS=aeg_rqt`), and met setup and hold after the clock tree and after global routing each time (setup 91.9 to 135.6 ps and hold 7.4 to 14.2 ps there), but the router left 2,124 DRC violations with pins one track apart, 2,140 with pins four tracks apart and a 10 ps hold margin, and 2,331 with a 10 um macro halo as well, nearly all on M4 around the sixteen line-buffer register files that the macro placement puts within a few micrometres of the left and right die edges, each with 212 pins on M4 along one side. The first run's final extraction refused the layout for 252 faults, and the other two ended with unrouted nets. Placing the register files away from the die edges with their pins facing the core has not been tried. The release is therefore not named.
 - The whole bridge laid out flat (`make pnr UNITS=aeg_top`, 592,872 cells) met setup and hold after global routing (108.6 ps and 10.8 ps), so the paths between units, among them the local request through three units, met the clock there. The router left 3,364 DRC violations and unrouted nets in the first run and 2,795 violations with every net routed in the second, on M4 at the left die edge where the register files of `aeg_rqt`, `aeg_snp` and `aeg_hom` are packed 2 um apart, and the final extraction refused the layout for 30 faults. Paths between units therefore have no signed-off routed timing, only the global-routing figures above and the layout estimate of `make synth`.
 - The unit constraints assume that the assembled clock tree brings the median registers of neighbouring units within 80 ps of each other (50 ps of allowance on each side of a border, less the 20 ps that a 30 ps launch and a 10 ps hold leave). No passing whole-bridge layout shows it, and the flat runs' trees spread the registers over 268 ps at WC.
-- The local request still crosses three units in one cycle (the link's local queue room register, the requester's request pick and the home's arrival pick). It now ends in the home's arrival stage registers, with positive pre-repair slack on seeds 0 and 1. Registering it between the units would cost a cycle of the 6-cycle latency limit. The flat layout of the whole bridge met the clock on it after global routing, which is not a signed-off figure (above).
-- `aeg_lnk` misses its pre-repair figure by up to 87.2 ps from the local queue room registers through the home's ready into the receive queue counts, because that ready depends on the local valid of the same cycle. `aeg_hom`, `aeg_rqt`, `aeg_biv` and `aeg_rfa` also miss their pre-repair figures (table above), while the layout estimate of the whole design meets the clock.
+- The local request still crosses three units in one cycle (the link's local queue room register, the requester's request pick and the home's arrival pick). It ends in the home's arrival stage, serialized request and memory request registers, and misses its pre-repair figure by 22.2 ps on seed 0 and 4.5 ps on seed 1 at the memory request address, while the layout estimate of both seeds meets the clock on it. Registering it between the units would cost a cycle of the 6-cycle latency limit. The flat layout of the whole bridge met the clock on it after global routing, which is not a signed-off figure (above).
+- `aeg_lnk`, `aeg_rqt`, `aeg_rfa` and `aeg_hom` miss their pre-repair figures by up to 121.9, 116.6, 100.2 and 73.4 ps (table above), each on a path that starts and ends in the unit, while the layout estimate of the whole design meets the clock with 48 and 45 ps on seeds 0 and 1.
 - The mode-change stop meets its target with 20 of 32 cycles under the team simulator (3 under Verilator), on seed 1 only. The limit is now the links' snoop credits (16 per remote socket over a loop of at least 160 cycles), not the home.
 - While an overdue set-reservation resolution holds the filter (after 16 cycles due, until it is made or nothing is left to resolve), no op channel is ready. In `rfa/random_starve` this took 10 to 77 cycles in about 30,000.
 - A read that arrives at a held line through an idle memory port reads memory twice (about 4% of reads in the home's random unit tests), because the early read is sent before the line search is known.
