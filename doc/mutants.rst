@@ -204,3 +204,11 @@ the top-level testbench catch the faults the requirements name.
        cycle 2596, and passes in the 24 sets spaced 3 to 8 cycles. No
        assertion fires. top/mc15_rsv_order seed 1 passes on it, and
        ``rfa/random`` seeds 1 and 2 fail.
+   * - 5
+     - A SnpInv keeps the line's presence bit while any read tracker of the
+       line that has looked up is allocated, also after its fill was
+       accepted. The LLC snoop then takes the line and the bit stays set.
+     - top/random_2s seed 1: the filter precision check fails at cycle 5416,
+       where a SnpShared of a line that socket 0 gave up to a SnpInv at cycle
+       5049 reaches its LLC and is answered I. top/snpinv_after_fill fails
+       on it in 20 of its 98 cases.
