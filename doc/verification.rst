@@ -1723,10 +1723,11 @@ Results
 ~~~~~~~
 
 On this design ``make gates`` passed ``random_2s`` with seed 1 and 200 reads
-per socket on the seed 0 netlist of ``make synth`` in 114 s. The run lasted
-3,781 cycles and checked 400 fills, 406 snoop sets, 205 inclusion points and
-156 memory lines, with 6 replays and 17 back-invalidations. ``make xreset``
-passed on the same netlist, with 11 of its 12 outputs unknown ahead of reset.
+per socket on the seed 0 netlist of ``make synth``, synthesized with the
+450 ps and 350 ps port budgets, in 140 s. The run lasted 3,763 cycles and
+checked 400 fills, 407 snoop sets, 211 inclusion points and 151 memory lines,
+with 7 replays and 19 back-invalidations. ``make xreset`` passed on the same
+netlist, with 11 of its 12 outputs unknown ahead of reset.
 The routed netlists of ``aeg_cfg``, ``aeg_rse``, ``aeg_snp``, ``aeg_biv``,
 ``aeg_hom``, ``aeg_rfa`` and ``aeg_lnk`` from ``make pnr`` on this design,
 laid out under the port constraints that count from the reference register,
