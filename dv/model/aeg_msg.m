@@ -25,6 +25,7 @@ const
   DISCARD_EARLY_READ: true;
   REREAD_AFTER_ANSWER: true;
   RELEASE_AFTER_WRITE_ACK: true;
+  CLEAR_AFTER_FILL: true;
 
 type
   socket: 0..SOCKETS-1;
@@ -322,6 +323,11 @@ begin
   return sock[s].rd.st = RWait & sock[s].rd.r = r & sock[s].rd.l = l;
 end;
 
+function rd_looked_up_line(s: socket; r: region; l: line): boolean;
+begin
+  return (sock[s].rd.st = RWait | sock[s].rd.st = RMerge) & sock[s].rd.r = r & sock[s].rd.l = l;
+end;
+
 function wb_busy_line(s: socket; r: region; l: line): boolean;
 begin
   return sock[s].wb.st != WFree & sock[s].wb.r = r & sock[s].wb.l = l;
@@ -557,7 +563,8 @@ begin
     if sock[s].ent.st = RPrv then
       sock[s].ent.st := RShr;
     end;
-    if op = SnpInv & !rd_unfilled_line(s, r, l) then
+    if op = SnpInv
+       & !(CLEAR_AFTER_FILL ? rd_unfilled_line(s, r, l) : rd_looked_up_line(s, r, l)) then
       sock[s].ent.presence[l] := false;
     end;
   end;
@@ -1454,6 +1461,15 @@ invariant "inclusion"
             | (slot_hit(s, r) & sock[s].slot.presence[l])
             | (sock[s].snp[r][l].busy & sock[s].snp[r][l].inv))
       end
+    end
+  end;
+
+invariant "every presence bit is backed"
+  forall s: socket do
+    forall l: line do
+      (sock[s].ent.st != RInv & sock[s].ent.presence[l])
+      -> (sock[s].llc[sock[s].ent.tag][l].st != I
+          | rd_unfilled_line(s, sock[s].ent.tag, l))
     end
   end;
 

@@ -99,6 +99,7 @@ mc7_mark_p1 aeg_pipe SNOOPING=true,TRACKERS=1,MARK_IN_P1=true neither snooped no
 mc10_learn_park aeg_pipe SNOOPING=false,TRACKERS=2,LINES=2,REGIONS=2,WAYS=1,LEARN_PARKS_ON_SLOT=true parked read has a wake-up
 mc11_one_merge aeg_pipe SNOOPING=true,TRACKERS=1,ONE_MERGE=true misses a holder
 mc3_home_write aeg_msg CONFIG=2,READS=2,PROGRESS=false,HOME_WRITES_DIRTY=false stale|last write|granted M
+mc17_snpinv_fill aeg_msg CONFIG=2,READS=2,PROGRESS=false,CLEAR_AFTER_FILL=false presence bit is backed
 mc5_init aeg_msg CONFIG=4,READS=1,PEER_ANSWERS_INIT=false join again
 msg_memory aeg_msg CONFIG=6,READS=1,MEMORY_PORT=true,PROGRESS=true -
 mc12_early_kept aeg_msg CONFIG=6,READS=1,MEMORY_PORT=true,PROGRESS=false,DISCARD_EARLY_READ=false stale|last write
