@@ -253,6 +253,10 @@ Properties
      - pipeline
      - a lookup includes every socket whose snoop has passed P3, and a snoop's P3 leaves no
        looked-up read of its region that neither snoops it nor is marked
+   * - presence precision
+     - message
+     - every presence bit of a valid entry is backed by the LLC holding the line, or by the
+       socket's read of that line between its lookup and its fill
    * - departure
      - message
      - a socket that reports Departed holds no line
@@ -373,6 +377,11 @@ the value shown, and ``run.sh`` flips one switch at a time.
      - false
      - a pass or resolution wakes nobody
      - parked read with no wake-up
+   * - ``CLEAR_AFTER_FILL``
+     - true
+     - a SnpInv keeps the presence bit for every read tracker of its line that has looked up,
+       whether its fill has been accepted or not
+     - presence bit not backed
 
 Protocol rules
 --------------
@@ -441,6 +450,9 @@ The models needed the following rules, which the specification must state.
    waiter after every pin of its set has retired and with no slot busy, and no retirement or
    slot release then follows (MC-16). The 256-cycle re-entry of the RTL bounds the wait, and
    the interface specification now names the case.
+#. A SnpInv keeps the presence bit only while a read of its line at that socket has looked up
+   and has had no fill accepted. A read after its fill no longer protects the line, and the
+   bit would stay set after the LLC snoop has taken the line (MC-17).
 
 What the models leave out
 -------------------------
@@ -477,6 +489,10 @@ The message model was cut to shorten its run. Every cut is listed here.
 * The 256-cycle re-entry of a parked read is a rule that may fire at any time.
 * The victim buffer of the LLC and the held snoop response of a presented WbDirty are not
   modeled, because evictions are accepted in the same step as they are made.
+* Presence precision is checked for the filter entry only. A back-invalidation slot keeps its
+  bits after its BackInv or a SnpInv has taken a line, until it frees, as the specification
+  allows. Evictions clear their bit in the step that drops the line, and a SnpShared always
+  leaves a held line in S, so neither leaves a bit behind in the model.
 
 The pipeline model leaves out SnpInv presence clearing, sweeps, departures, the mode and epoch
 carried from P0 (so broadcast mode, where the learning wait does not apply), and the 256-cycle
@@ -510,24 +526,26 @@ that is never woken is still found by the no-lost-wake-up invariant (MC-16).
 Results
 -------
 
-The table gives the last run of every configuration and switch on this design, each three
-threads wide unless said otherwise, on a shared 8-core machine whose load average stayed
-between 50 and 60. ``make model`` was started and ran ``msg_one``, ``pipe_reads`` and ``msg_race``.
-Run one after the other, the remaining runs would not have ended in the time available, so
-``make model`` was stopped and they were run with ``dv/model/run.sh`` in two processes side by
-side. ``mc7_mark_p1`` and ``mc11_one_merge`` were run again after the record shift of the
-reservation list was changed to translate with one tracker. The switch runs stop at their first
-error, so their state counts depend on the order in which the threads search.
+The table gives the last run of every configuration and switch on this design. The message
+model runs were made with ``dv/model/run.sh`` two threads wide (``MODEL_THREADS=2``) with the
+300 s limit, in two processes side by side, on a shared 8-core machine whose load average
+stayed between 15 and 26. Translating and compiling took about 45 s for each of them. The
+pipeline model runs were made three threads wide at a load average between 50 and 60, in two
+processes side by side, and ``mc7_mark_p1`` and ``mc11_one_merge`` were run again after the
+record shift of the reservation list was changed to translate with one tracker. The pipeline
+model has no SnpInv presence clear, so it was not run again for the presence precision
+invariant. The switch runs stop at their first error, so their state counts depend on the
+order in which the threads search.
 
-``msg_race`` reached the 300 s limit in three runs at that load, with 1,280,000, 1,890,000 and
-2,370,000 states searched. It was then run four threads wide (``MODEL_THREADS=4``) with a
-600 s limit, beside simulations with the load average between 18 and 32, and passed with a full
-search of 3,275,403 states in 176 s. The ``HOME_WRITES_DIRTY`` run was made in the same way.
-Only these two runs hold two reads in flight, so only in them can a SnpInv arrive while a read
-tracker of its line is busy.
+At a load average between 50 and 60, ``msg_race`` reached the 300 s limit three threads wide,
+with up to 2,370,000 states searched, and it passed when run alone four threads wide
+(``MODEL_THREADS=4``) with a 600 s limit (``MODEL_TIME_LIMIT=600``). The ``HOME_WRITES_DIRTY``
+and ``CLEAR_AFTER_FILL`` runs search the same configuration and can be run in the same way.
+Only these three runs hold two reads in flight, so only in them can a SnpInv arrive while a
+read tracker of its line is busy.
 
-Every configuration passed and every switch found its error, MC-1 to MC-16. The searches in
-the table took 925 s in all, and translating and compiling took several times as long.
+Every configuration passed and every switch found its error, MC-1 to MC-17. The searches in
+the table took 805 s in all.
 
 .. list-table:: Model runs (``make model``)
    :header-rows: 1
@@ -538,19 +556,19 @@ the table took 925 s in all, and translating and compiling took several times as
      - verdict
    * - ``msg_one``
      - 463,297
-     - 101 s
+     - 33 s
      - no error
    * - ``msg_race``
      - 3,275,403
-     - 176 s
-     - no error (four threads, see above)
+     - 198 s
+     - no error
    * - ``msg_backinv``
      - 226,756
-     - 38 s
+     - 19 s
      - no error
    * - ``msg_leave``
      - 1,717,344
-     - 214 s
+     - 139 s
      - no error
    * - ``msg_epoch``
      - 14,474
@@ -558,7 +576,7 @@ the table took 925 s in all, and translating and compiling took several times as
      - no error, drain proved
    * - ``msg_memory``
      - 53,925
-     - 17 s
+     - 7 s
      - no error, drain proved
    * - ``pipe_reads``
      - 428,558
@@ -589,27 +607,27 @@ the table took 925 s in all, and translating and compiling took several times as
      - 26 s
      - no error
    * - ``LLC_LINE_ORDER`` false (``msg_backinv``)
-     - 62,909
-     - 11 s
+     - 48,600
+     - 3 s
      - MC-1 found, stale fill
    * - ``GIVEN_MARK`` false (``msg_one``)
-     - 17,526
-     - 2 s
+     - 19,142
+     - 1 s
      - MC-2 found, stale fill
    * - ``HOME_WRITES_DIRTY`` false (``msg_race``)
-     - 1,519,184
-     - 48 s
+     - 1,716,199
+     - 87 s
      - MC-3 found, stale fill
    * - ``FLUSH_AFTER_READS`` false (``msg_leave``)
-     - 3,041
-     - 1 s
+     - 3,580
+     - 0 s
      - MC-4 found, departed socket holds a line
    * - ``PEER_ANSWERS_INIT`` false (``msg_leave``, drain and rejoin on)
      - 192,700
-     - 36 s
+     - 37 s
      - MC-5 found, socket 2 can never join again
    * - ``WB_REGION_PRESENT`` false (``msg_one``)
-     - 5,381
+     - 4,825
      - 0 s
      - MC-9 found, snoop set misses a holder
    * - ``SEARCH_IN_P1`` true (``pipe_reads``)
@@ -633,15 +651,15 @@ the table took 925 s in all, and translating and compiling took several times as
      - 1 s
      - MC-11 found, lookup misses a holder
    * - ``DISCARD_EARLY_READ`` false (``msg_memory``)
-     - 577
+     - 2,629
      - 0 s
      - MC-12 found, stale fill
    * - ``REREAD_AFTER_ANSWER`` false (``msg_memory``)
-     - 3,738
+     - 3,981
      - 0 s
      - MC-13 found, stale fill
    * - ``RELEASE_AFTER_WRITE_ACK`` false (``msg_memory``)
-     - 862
+     - 3,014
      - 0 s
      - MC-14 found, stale fill
    * - ``RSV_CHECK_IN_P1`` true (``pipe_reserve``)
@@ -652,6 +670,10 @@ the table took 925 s in all, and translating and compiling took several times as
      - 514,069
      - 17 s
      - MC-16 found, parked read with no wake-up
+   * - ``CLEAR_AFTER_FILL`` false (``msg_race``)
+     - 4,504
+     - 0 s
+     - MC-17 found, presence bit not backed
 
 The first ``msg_race`` runs stopped with "snoop set misses a holder of the region" at 226,112
 and then 352,173 states. In both, a socket held Y while the SnpInv of another socket's RdOwn
@@ -823,6 +845,19 @@ c before d, and the reference model checks every fill. ``mc15_race`` makes the s
 and pinned by a second read, and in the 12 sets spaced by one or two cycles c reaches P2 in the
 cycle after b takes the reservation in P3, which is the race itself. MC-16 has no top-level
 test, because the re-entry of the RTL turns it into a delay that the ports show only as time.
+
+MC-17 (``CLEAR_AFTER_FILL``, found). SnpInv after the fill.
+
+#. A and B both send RdOwn Y, and the home serves A first.
+#. A's fill installs Y in E and A sends CompAck. A's tracker stays outstanding for its probe
+   merge.
+#. The home serves B and sends SnpInv Y to A, which finds A's tracker of Y past its fill.
+#. The SnpInv must clear Y's presence bit at A, because the LLC snoop takes Y. Kept, the bit
+   stays set until the region leaves A's filter. No data is wrong, but A reports the region
+   present and is snooped for a line it does not hold.
+
+``snpinv_after_fill`` in ``tb_top`` runs MC-17, and the filter precision check of the random
+tests also catches it.
 
 Design review coverage
 ----------------------
