@@ -208,10 +208,13 @@ and the filter row from the end of initialization (12) are bounded. All 13 passe
 `make formal_faults` ran on this design, and each of the 13 proofs failed on
 its copy with a one-line fault (`doc/verification.rst`). `make mutants` catches 27 of the 30 planted faults, and `make mutant_proofs` proved on this design that the other three cannot change the bridge's behaviour (`doc/mutants.rst`).
 
-The protocol models (`make model`) passed on this design with every
-counterexample switch found, including the early memory read and the set
-reservations. On a loaded machine `msg_race` needs more than its 300 s limit
-and passed alone in 173 s.
+The message model checks the precision of presence bits as well as
+ownership, data, order and deadlock. Its runs passed on this design, with
+every counterexample switch found, MC-17 (the former SnpInv rule) among them,
+and `msg_race` took 198 s of its 300 s limit on a loaded machine. The runs of
+the pipeline model, which has no SnpInv presence clear and did not change,
+were not repeated, and their figures are those of the previous design
+(`doc/protocol_model.rst`).
 
 The design is not named as a release, because `aeg_rqt` has no passing
 layout (known issues). Of the release checks, these were run on this design:
@@ -237,7 +240,6 @@ whole bridge, and `make equiv ROUTED=1` of the seven units that routed.
 - The event counters for lookups, hits, allocations and victims are checked exactly only in the directed sequences of `top/counters_exact`, and against bounds and sums under random traffic in `top/counters`.
 - A receive port unpacks one message per cycle, so a header flit with three messages holds the port for three cycles.
 - A snoop answer reports its region present while any tracker of the socket is allocated in the region, as the specification states, so for a few cycles it can report a region that the socket no longer holds: a read whose line a SnpInv took after its fill, until its CompAck and probe merge end, a writeback or back-invalidation tracker that has given its data, until it retires, and a back-invalidation slot, whose line bits a SnpInv leaves set, until it frees. Each costs the other socket at most one further snoop of the region. The filter precision check of the testbench allows these spans.
-- The protocol models check ownership, data, order and deadlock, but not the precision of presence bits. A trial invariant that every presence bit of a valid entry is backed by the LLC, a read before its fill or a snoop in progress found the former SnpInv rule in `msg_race` at 513 states and held with the current rule (3,275,403 states), but it is not part of `make model`.
 - Protocol models: the memory-port run models one read in flight, and the reservation run one set, one way, one reservation and three trackers, with no snoops, evictions or sweeps and its drain check off (`doc/protocol_model.rst`). `make model` takes over an hour on a loaded machine. Counterexample MC-16 (a holder given a reservation by a resolution is woken only by the reservation wake) has no top-level test, because the 256-cycle re-entry turns it into a delay that the ports cannot tell from waiting. `top/mc12_early_read`, `top/mc15_rsv_order` and `top/mc15_race` each fail on a deliberate test bug (Mutants, Deliberate test bugs). In seed 1 the read c of `top/mc15_rsv_order` reaches P3 12 to 19 cycles after the reservation is taken, so that test does not produce the race of MC-15 itself, and a copy whose P2 reservation compare misses the take of the op one ahead still passes it. `top/mc15_race` produces the race in the 12 of its 36 sets where c is taken on `llc_req` one or two cycles after b, and fails on that copy (deliberate test bug 4), as do the filter's random unit tests `rfa/random` seeds 1 and 2. The ports do not show that c was refused, so the test counts the race from the `llc_req` spacing and the pipeline timing of the interface specification.
 - Formal: three proofs are bounded (the tracker pool at 8 cycles, the filter arbiter at 26, the filter row from the end of initialization at 12). The requester's id-reuse proof runs at 4 trackers and assumes that only valid trackers retire, and that rule and the release order of blocked lines are checked in simulation only. The filter row proofs cover rows with one free bit per 48-bit compare chunk and assume the state engine leaves an unwritten row unchanged, which a checker asserts in simulation.
 - `top/pin_progress` measures the CompAck term of its bound on the link, but takes the probe-merge and re-entry terms from the specification, because neither is visible at the ports.
