@@ -1106,7 +1106,7 @@ net, so the repair in the floorplan step times data pins only, and the
 recovery and removal checks of the asynchronous resets count from placement
 on. Units with macros are placed at 40% utilization and the others at 50%,
 with a placement density of 0.60. Pins keep one routing track apart, except
-those of ``aeg_rqt``, which keep four.
+those of ``aeg_rqt`` and of the whole bridge, which keep four.
 
 Results
 ~~~~~~~
@@ -1116,10 +1116,11 @@ violation, and no setup or hold slack is negative at either corner.
 ``syn/pnr/report.py`` prints these figures from the flow's reports, with the
 cell count, area, utilization, the hold buffers left in the layout and the
 reference register's clock arrival at WC and BC, and fails when a report or
-a figure is missing. Every row below was laid out on this design with these
-constraints and this configuration, with two threads per unit (``make pnr
-UNITS=... NUM_CORES=2``), several units side by side on a shared 8-core
-machine, and the whole-bridge figures come from the same constraints.
+a figure is missing. Every row below was laid out from the RTL of this
+design under the port budgets above (350 ps between units, 450 ps at the
+ports of ``aeg_top``), with this configuration and two threads per unit
+(``make pnr UNITS=... NUM_CORES=2``). Up to three layouts ran side by side
+on a shared 8-core machine that also ran simulations.
 
 .. list-table:: Layout of single units (``make pnr``, slack and arrival in ps)
    :header-rows: 1
@@ -1136,92 +1137,93 @@ machine, and the whole-bridge figures come from the same constraints.
      - Reference WC
      - Reference BC
    * - ``aeg_cfg``
-     - 2,970
-     - 438.3
-     - 0.563
-     - 312.66
-     - 26.12
-     - 607.79
-     - 8.92
-     - 134
-     - 92.6
-     - 46.7
+     - 2,965
+     - 443.1
+     - 0.567
+     - 278.96
+     - 26.99
+     - 532.73
+     - 10.99
+     - 138
+     - 92.7
+     - 47.1
    * - ``aeg_rse``
-     - 5,208
-     - 535.2
-     - 0.687
-     - 238.66
+     - 5,214
+     - 539.0
+     - 0.690
+     - 165.70
      - none
-     - 672.68
+     - 580.52
      - none
      - 0
      - none
      - none
    * - ``aeg_snp``
-     - 34,079
-     - 5,939.1
-     - 0.450
-     - 380.23
-     - 19.08
-     - 729.10
-     - 9.54
-     - 1,595
-     - 276.2
-     - 146.3
+     - 34,624
+     - 5,985.9
+     - 0.452
+     - 339.01
+     - 20.94
+     - 649.77
+     - 8.55
+     - 1,939
+     - 284.1
+     - 147.0
    * - ``aeg_biv``
-     - 17,083
-     - 2,246.5
-     - 0.532
-     - 338.86
-     - 50.81
-     - 712.44
-     - 9.64
-     - 583
-     - 143.7
-     - 76.3
+     - 17,141
+     - 2,247.4
+     - 0.530
+     - 220.58
+     - 51.47
+     - 599.08
+     - 10.54
+     - 573
+     - 139.1
+     - 73.7
    * - ``aeg_hom``
-     - 89,465
-     - 13,200.2
+     - 89,006
+     - 13,209.9
      - 0.439
-     - 262.76
-     - 28.52
-     - 715.07
-     - 5.15
-     - 4,044
-     - 321.1
-     - 168.5
+     - 235.78
+     - 24.14
+     - 639.10
+     - 9.68
+     - 3,757
+     - 324.5
+     - 171.5
    * - ``aeg_lnk``
-     - 136,662
-     - 18,148.0
-     - 0.555
-     - 252.42
-     - 8.97
-     - 702.63
-     - 7.17
-     - 6,621
-     - 274.6
-     - 153.3
+     - 139,173
+     - 18,303.4
+     - 0.560
+     - 209.49
+     - 15.09
+     - 611.16
+     - 10.16
+     - 8,805
+     - 251.8
+     - 134.7
    * - ``aeg_rfa``
-     - 123,847
-     - 49,030.9
-     - 0.416
-     - 174.11
-     - 39.76
-     - 658.59
-     - 13.50
-     - 3,452
-     - 431.7
-     - 230.3
+     - 120,123
+     - 48,843.1
+     - 0.414
+     - 114.47
+     - 38.63
+     - 494.65
+     - 8.62
+     - 2,139
+     - 422.0
+     - 235.8
 
 Every unit in the table routed with no DRC violation and no unrouted net,
-and ``aeg_rqt`` has no passing layout (below). Cell
-counts include tap and tie cells and the macros, and exclude fillers. The
-areas of ``aeg_snp`` and ``aeg_hom`` include their eight
-``fakeregfile_64x64``, and that of ``aeg_rfa`` its twelve
-``fakeram7_256x256``. ``aeg_rse`` has no
-hold check, as said above, and no registers. The equivalence checker proved
-the routed netlist of every unit in the table equal to its RTL (``make equiv UNIT=...
-ROUTED=1``).
+and ``aeg_rqt`` has no passing layout (below). Cell counts include tap and
+tie cells and the macros, and exclude fillers. The areas of ``aeg_snp`` and
+``aeg_hom`` include their eight ``fakeregfile_64x64``, and that of
+``aeg_rfa`` its twelve ``fakeram7_256x256``. ``aeg_rse`` has no hold check,
+as said above, and no registers. The hold slack at BC of ``aeg_snp``,
+``aeg_rfa`` and ``aeg_hom`` ends below the 10 ps margin of repair, because
+routing moved it after the last repair. The equivalence checker proved the
+routed netlist of every unit in the table equal to its RTL (``make equiv
+UNIT=... ROUTED=1``).
 
 .. list-table:: Clock tree arrival at the registers (``make pnr``, ps after the clock port)
    :header-rows: 1
@@ -1232,120 +1234,131 @@ ROUTED=1``).
      - BC
    * - ``aeg_cfg``
      - 546
-     - 92.1 to 93.2
+     - 92.1 to 93.5
      - 46.3 to 47.8
    * - ``aeg_snp``
      - 4,691
-     - 115.9 to 280.2
-     - 65.4 to 151.6
+     - 112.7 to 286.3
+     - 65.8 to 151.3
    * - ``aeg_biv``
      - 3,164
-     - 141.5 to 144.5
-     - 74.5 to 79.4
+     - 138.1 to 140.3
+     - 72.2 to 78.4
    * - ``aeg_hom``
      - 13,190
-     - 111.8 to 326.1
-     - 64.4 to 174.2
+     - 121.0 to 330.2
+     - 65.9 to 176.7
    * - ``aeg_lnk``
      - 25,212
-     - 270.0 to 278.3
-     - 137.9 to 157.6
+     - 247.0 to 258.7
+     - 131.2 to 146.6
    * - ``aeg_rfa``
      - 19,253
-     - 186.4 to 437.9
-     - 134.5 to 249.4
+     - 180.2 to 428.8
+     - 108.0 to 244.9
    * - ``aeg_rqt``
-     - 26,055
-     - 281.6 to 525.2
-     - 162.6 to 287.3
+     - 26,151
+     - 283.4 to 534.7
+     - 161.3 to 303.1
    * - ``aeg_top`` (whole bridge)
-     - 90,523
-     - 468.1 to 736.0
-     - 260.4 to 452.0
+     - 90,619
+     - 450.2 to 706.5
+     - 274.2 to 439.1
 
 With the minimum delays counted from the clock port, hold repair on the
 design before the home's snoop channels, the filter's set reservations and
 the requester's grant registers inserted 9,167 hold buffers in ``aeg_hom``,
 10,951 in ``aeg_rfa``, 24,282 in ``aeg_lnk`` (13.5% of its area) and 43,134
-in ``aeg_rqt``, whose repair stopped at -413 ps. The table above has 4,044,
-3,452 and 6,621, and ``aeg_rqt`` 9,858 to 11,128 in runs that did not pass
-routing. Without the 10 ps hold margin, ``aeg_lnk``
-had ended 4.22 ps short of hold at BC on an input path after routing.
+in ``aeg_rqt``, whose repair stopped at -413 ps. The table above has 3,757,
+2,139 and 8,805, and the layout of ``aeg_rqt``, which did not pass routing,
+inserted 9,165. Without the 10 ps hold margin, ``aeg_lnk`` had ended
+4.22 ps short of hold at BC on an input path after routing.
 
-.. list-table:: Run time and memory of the layouts (``make pnr``, two threads, shared machine)
+.. list-table:: Run time and memory of the layouts (``make pnr``, shared machine)
    :header-rows: 1
 
    * - Unit
-     - Time, synthesis to final report (min)
-     - Peak resident size of the layout steps (MiB)
+     - Threads
+     - Time, synthesis to the end of the run (min)
+     - Peak resident size (MiB)
    * - ``aeg_cfg``
-     - 6
-     - 389
+     - 2
+     - 2
+     - 390
    * - ``aeg_rse``
-     - 8
+     - 2
+     - 2
      - 403
    * - ``aeg_snp``
-     - 16
-     - 709
+     - 2
+     - 4
+     - 719
    * - ``aeg_biv``
-     - 17
+     - 2
+     - 5
      - 453
    * - ``aeg_hom``
-     - 26
-     - 1,502
+     - 2
+     - 6
+     - 1,496
    * - ``aeg_lnk``
-     - 33
-     - 2,046
+     - 2
+     - 7
+     - 2,081
    * - ``aeg_rfa``
-     - 25
-     - 2,475
+     - 2
+     - 12
+     - 2,511
+   * - ``aeg_rqt``, stopped after detailed routing
+     - 2
+     - 18
+     - 3,958
+   * - ``aeg_top``, stopped after detailed routing
+     - 4
+     - 24
+     - 9,348
 
-``aeg_rqt`` (240,003 cells after global routing, utilization 0.452) was laid
-out three times under these constraints, and none of the three layouts
-passed. Its clock tree reached the registers 281.6 to 525.2 ps after the
-port at WC and 162.6 to 287.3 ps at BC. Timing was met after the clock tree
-and after global routing in every run (at global routing, setup slack of
-103.5, 91.9 and 135.6 ps and hold slack of 7.4, 14.2 and 10.0 ps, with
-9,858, 11,128 and 8,217 hold buffers, against 43,134 and a hold repair stuck
-at -413 ps under the earlier constraints). The router did not close
-any of them. With pins one track apart and the hold margin at 0 it left 2,124
-DRC violations, with pins four tracks apart and the 10 ps margin 2,140, and
-with a macro halo of 10 um as well 2,331, nearly all spacing, end-of-line
-and short faults on M4, some against the supply wires. They lie around the
-sixteen ``fakeregfile_128x64`` of the line buffers, which the macro
-placement puts within a few micrometres of the left and right edges of the
-die, where the unit's pins also sit on M4, and each register file carries
-212 pins on M4 along one side. The first run reached the final report, where
-the extraction refused the layout for 252 faults, and the other two stopped
-after detailed routing with nets left unrouted, so none has a final timing
-report. The first run is the best, and the configuration keeps the settings
-of the second. Placing the register files away from the die edges, with
-their pins facing the core, is the next step and has not been tried. The
-second run took 42 minutes with two threads and a peak resident size of
-4.1 GiB in the layout steps.
+``aeg_rqt`` (186,445 cells after synthesis, 236,239 with its sixteen
+``fakeregfile_128x64`` after global routing, utilization 0.447, a die of
+about 281 um a side) has no passing layout. It was laid out once under these
+budgets, with its pins four tracks apart. Timing was met after the clock
+tree (setup slack 77.9 ps, hold slack 11.3 ps, 6,546 hold buffers inserted)
+and after global routing (setup 124.0 ps from ``rfa_qry_addr_p2`` straight
+to ``rqt_line_busy_p2``, hold 10.1 ps, 2,619 more hold buffers). The router
+left 2,664 DRC violations and unrouted nets, so the run stopped after
+detailed routing and has no final timing report. Of the violations, 86% are
+on M4, nearly all spacing, end-of-line and short faults, and they lie within
+about 60 um of the left and right die edges, where the macro placement puts
+the register files of the line buffers a few micrometres from the edge. The
+unit's pins sit on M4 along the same edges, and each register file carries
+212 pins on M4 along one side. Earlier layouts with pins one track apart or
+with a 10 um macro halo ended the same way. Placing the register files away
+from the die edges, with their pins facing the core, has not been tried.
 
 Whole bridge
 ~~~~~~~~~~~~
 
-The whole bridge was given to the flow twice in one run each (``make pnr
-UNITS=aeg_top``, 495,528 cells and 44 macros after synthesis, 592,872 cells
-after global routing, a die of about 530 um a side). It is the only layout
-that times the paths between units, among them the local request that
-crosses the link, the requester and the home in one cycle. In both runs the
-clock tree reached the registers 468 to 752 ps after the port at WC and 260
-to 484 ps at BC, and timing was met after the clock tree and after global
-routing. The second run, with the configuration above and four threads,
-inserted 4,210 hold buffers after the clock tree and 8,234 after global
-routing, where the worst setup slack was 108.6 ps at WC and the worst hold
-slack 10.8 ps (the earlier constraints had left 12,629 failing hold
-endpoints that repair could not move). The first run, with pins one track
-apart and eight threads, gave 74.0 and 15.9 ps there. The router closed
-neither. The first run left 3,364 DRC violations and unrouted nets, and the
-second 2,795 violations with every net routed, nearly all on M4 at the
-bottom and top of the left die edge, where the macro placement packs the
-register files of ``aeg_rqt``, ``aeg_snp`` and ``aeg_hom`` 2 um apart along
-the edge, as in ``aeg_rqt`` alone. The final extraction refused the second
-layout for 30 faults, so the whole bridge has no signed-off timing. The
-second run took 51 minutes from synthesis to the final report with a peak
-resident size of 8.5 GiB, and the first 97 minutes on a heavily loaded
-machine with 9.7 GiB.
+The whole bridge was laid out once under these budgets (``make pnr
+UNITS=aeg_top NUM_CORES=4``, 492,760 cells and 44 macros after synthesis,
+592,997 cells after global routing, a die of about 534 um a side), with its
+pins four tracks apart. It is the only layout that times the paths between
+units, among them the local request that crosses the link, the requester and
+the home in one cycle. The clock tree reached the registers 450.2 to 706.5
+ps after the port at WC and 274.2 to 439.1 ps at BC, which spreads the
+registers over 256 ps at WC. After the clock tree the worst setup slack was
+78.1 ps and the worst hold slack 17.4 ps, with 4,097 hold buffers inserted.
+After global routing, with 12,385 more hold buffers, every setup path was
+met, among them the local request, and the worst had 78.4 ps to spare inside
+the requester's transmit stage. One hold path missed by 10.6 ps at WC. That
+path runs from the read data of a writeback register file of ``aeg_rqt``
+through two cells, one of them a hold buffer, to the write data of a
+line-buffer register file of ``aeg_snp``, and the clock reaches the two
+macros 497.7 and 810.1 ps after the port. The router left 1,460 DRC
+violations and unrouted nets, so the run stopped after detailed routing and
+the whole bridge has no signed-off timing. Of the violations, 1,131 lie
+within 100 um of the top-left corner of the die, most of them spacing,
+end-of-line and short faults on M4 and M6, where the macro placement packs
+the register files of ``aeg_rqt``, ``aeg_hom`` and ``aeg_snp``. Another 263
+are open wire ends spread over the die. The run took 24 minutes from
+synthesis to the end of detailed routing with four threads and a peak
+resident size of 9.1 GiB.

@@ -137,7 +137,7 @@ target must hold under both.
 | Longest acceptance stop at a mode change, requests in 16% of cycles | at most 32 cycles | 0 cycles under both simulators (seed 1) | `make mode_stop` |
 | Clock, synthesis layout estimate of the full design | 600 MHz (1,667 ps) | met, 48 ps and 45 ps to spare (seeds 0 and 1) | `make synth` |
 | Clock, routed units at WC and BC | no negative setup or hold slack | met by 7 of the 8 units (table below), missed by `aeg_rqt`, whose router leaves DRC violations (known issues) | `make pnr` |
-| Clock, whole bridge laid out flat at WC and BC | no negative setup or hold slack | not signed off: met after global routing (setup 108.6 ps, hold 10.8 ps), but the router leaves 2,795 DRC violations (known issues) | `make pnr UNITS=aeg_top` |
+| Clock, whole bridge laid out flat at WC and BC | no negative setup or hold slack | not signed off: setup met after global routing (78.4 ps), hold missed there on one path (-10.6 ps), and the router leaves 1,460 DRC violations (known issues) | `make pnr UNITS=aeg_top` |
 | Line and branch coverage of the RTL | at least 90% per unit | 99.8% of lines and 99.6% of branches, lowest unit `aeg_lnk` 98.6% and 97.9%, all 34 cover points hit | `make coverage` |
 
 The request rate of the packet workload is the test's own choice, because
@@ -170,21 +170,24 @@ The layout flow (`make pnr`) takes each unit from one configuration
 (`syn/pnr/config.mk`) and one constraint file (`syn/pnr/unit.sdc`), and the
 whole bridge from the same two files. Once the clock tree is built, every port
 is timed from a register in the middle of the unit's tree, at each corner as
-its clock arrives there, with a 50 ps skew allowance in the minimum delays
-(`doc/microarchitecture.rst`, Layout). Each unit below was laid out on this
-design with these constraints and routed with no DRC violation and no unrouted
-net. The hold buffers are those left in the layout, and the reference columns
-give the clock arrival of the register that the ports count from.
+its clock arrives there. The port budgets include the 50 ps clock offset of
+the register on the far side in the maximum delays as well as the minimum,
+which gives 350 ps between units and 450 ps at the ports of `aeg_top`
+(`doc/microarchitecture.rst`, Layout). Each unit below was laid out from the
+RTL of this design under these budgets and routed with no DRC violation and
+no unrouted net. The hold buffers are those left in the layout, and the
+reference columns give the clock arrival of the register that the ports count
+from.
 
 | Unit | Cells | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Hold buffers | Reference WC / BC (ps) |
 |---|---|---|---|---|---|---|---|
-| `aeg_cfg` | 2,970 | 312.7 | 26.1 | 607.8 | 8.9 | 134 | 92.6 / 46.7 |
-| `aeg_rse` | 5,208 | 238.7 | no hold path | 672.7 | no hold path | 0 | no registers |
-| `aeg_snp` | 34,079 | 380.2 | 19.1 | 729.1 | 9.5 | 1,595 | 276.2 / 146.3 |
-| `aeg_biv` | 17,083 | 338.9 | 50.8 | 712.4 | 9.6 | 583 | 143.7 / 76.3 |
-| `aeg_hom` | 89,465 | 262.8 | 28.5 | 715.1 | 5.2 | 4,044 | 321.1 / 168.5 |
-| `aeg_lnk` | 136,662 | 252.4 | 9.0 | 702.6 | 7.2 | 6,621 | 274.6 / 153.3 |
-| `aeg_rfa` | 123,847 | 174.1 | 39.8 | 658.6 | 13.5 | 3,452 | 431.7 / 230.3 |
+| `aeg_cfg` | 2,965 | 279.0 | 27.0 | 532.7 | 11.0 | 138 | 92.7 / 47.1 |
+| `aeg_rse` | 5,214 | 165.7 | no hold path | 580.5 | no hold path | 0 | no registers |
+| `aeg_snp` | 34,624 | 339.0 | 20.9 | 649.8 | 8.6 | 1,939 | 284.1 / 147.0 |
+| `aeg_biv` | 17,141 | 220.6 | 51.5 | 599.1 | 10.5 | 573 | 139.1 / 73.7 |
+| `aeg_hom` | 89,006 | 235.8 | 24.1 | 639.1 | 9.7 | 3,757 | 324.5 / 171.5 |
+| `aeg_lnk` | 139,173 | 209.5 | 15.1 | 611.2 | 10.2 | 8,805 | 251.8 / 134.7 |
+| `aeg_rfa` | 120,123 | 114.5 | 38.6 | 494.7 | 8.6 | 2,139 | 422.0 / 235.8 |
 | `aeg_rqt` | no passing layout (known issues) | | | | | | |
 | `aeg_top`, whole bridge | no passing layout (known issues) | | | | | | |
 
@@ -226,9 +229,9 @@ whole bridge, and `make equiv ROUTED=1` of the seven units that routed.
 
 ## Known issues
 
-- Layout: `aeg_rqt` has no passing layout. It was laid out three times on this design under the port constraints of this release (`make pnr UNITS=aeg_rqt`), and met setup and hold after the clock tree and after global routing each time (setup 91.9 to 135.6 ps and hold 7.4 to 14.2 ps there), but the router left 2,124 DRC violations with pins one track apart, 2,140 with pins four tracks apart and a 10 ps hold margin, and 2,331 with a 10 um macro halo as well, nearly all on M4 around the sixteen line-buffer register files that the macro placement puts within a few micrometres of the left and right die edges, each with 212 pins on M4 along one side. The first run's final extraction refused the layout for 252 faults, and the other two ended with unrouted nets. Placing the register files away from the die edges with their pins facing the core has not been tried. The release is therefore not named.
-- The whole bridge laid out flat (`make pnr UNITS=aeg_top`, 592,872 cells) met setup and hold after global routing (108.6 ps and 10.8 ps), so the paths between units, among them the local request through three units, met the clock there. The router left 3,364 DRC violations and unrouted nets in the first run and 2,795 violations with every net routed in the second, on M4 at the left die edge where the register files of `aeg_rqt`, `aeg_snp` and `aeg_hom` are packed 2 um apart, and the final extraction refused the layout for 30 faults. Paths between units therefore have no signed-off routed timing, only the global-routing figures above and the layout estimate of `make synth`.
-- The unit constraints assume that the assembled clock tree brings the median registers of neighbouring units within 80 ps of each other (50 ps of allowance on each side of a border, less the 20 ps that a 30 ps launch and a 10 ps hold leave). No passing whole-bridge layout shows it, and the flat runs' trees spread the registers over 268 ps at WC.
+- Layout: `aeg_rqt` has no passing layout. It was laid out once on this design under the 350 and 450 ps port budgets (`make pnr UNITS=aeg_rqt`), and met setup and hold after the clock tree and after global routing (setup 124.0 ps and hold 10.1 ps there), but the router left 2,664 DRC violations and unrouted nets, 86% of them on M4 within about 60 um of the left and right die edges, where the macro placement puts the sixteen line-buffer register files, each with 212 pins on M4 along one side. The run stopped after detailed routing, so it has no final timing. Earlier layouts with pins one track apart or with a 10 um macro halo ended the same way. Placing the register files away from the die edges with their pins facing the core has not been tried. The release is therefore not named.
+- The whole bridge laid out flat under the same budgets (`make pnr UNITS=aeg_top`, 592,997 cells after global routing) met setup after global routing with 78.4 ps to spare, so the paths between units, among them the local request through three units, met the clock there. One hold path missed there by 10.6 ps at WC, from the read data of a writeback register file of `aeg_rqt` to the write data of a line-buffer register file of `aeg_snp`, whose clocks arrive 312 ps apart. The router left 1,460 DRC violations and unrouted nets, 1,131 of them within 100 um of the top-left die corner, where the register files of `aeg_rqt`, `aeg_hom` and `aeg_snp` are packed, and the run stopped after detailed routing. Paths between units therefore have no signed-off routed timing, only the global-routing figures above and the layout estimate of `make synth`.
+- The unit constraints assume that the assembled clock tree brings the median registers of neighbouring units within 80 ps of each other (50 ps of allowance on each side of a border, less the 20 ps that a 30 ps launch and a 10 ps hold leave). No passing whole-bridge layout shows it, and the flat run's tree spreads the registers over 256 ps at WC.
 - The local request still crosses three units in one cycle (the link's local queue room register, the requester's request pick and the home's arrival pick). It ends in the home's arrival stage, serialized request and memory request registers, and misses its pre-repair figure by 22.2 ps on seed 0 and 4.5 ps on seed 1 at the memory request address, while the layout estimate of both seeds meets the clock on it. Registering it between the units would cost a cycle of the 6-cycle latency limit. The flat layout of the whole bridge met the clock on it after global routing, which is not a signed-off figure (above).
 - `aeg_lnk`, `aeg_rqt`, `aeg_rfa` and `aeg_hom` miss their pre-repair figures by up to 121.9, 116.6, 100.2 and 73.4 ps (table above), each on a path that starts and ends in the unit, while the layout estimate of the whole design meets the clock with 48 and 45 ps on seeds 0 and 1.
 - The mode-change stop meets its target with 20 of 32 cycles under the team simulator (3 under Verilator), on seed 1 only. The limit is now the links' snoop credits (16 per remote socket over a loop of at least 160 cycles), not the home.
