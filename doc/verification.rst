@@ -1730,9 +1730,9 @@ with 7 replays and 19 back-invalidations. ``make xreset`` passed on the same
 netlist, with 11 of its 12 outputs unknown ahead of reset.
 The routed netlists of ``aeg_cfg``, ``aeg_rse``, ``aeg_snp``, ``aeg_biv``,
 ``aeg_hom``, ``aeg_rfa`` and ``aeg_lnk`` from ``make pnr`` on this design,
-laid out under the port constraints that count from the reference register,
-were proved equal to their RTL with ``make equiv UNIT=<unit> ROUTED=1`` (5 to
-195 s each, on a loaded machine). ``aeg_rqt`` and the whole bridge have no
+laid out under the 350 ps and 450 ps port budgets counted from the reference
+register, were proved equal to their RTL with ``make equiv UNIT=<unit>
+ROUTED=1`` (1 to 80 s each, on a loaded machine). ``aeg_rqt`` and the whole bridge have no
 passing layout on this design, and their routed netlists were not proved. The rest of
 this section is about the previous design.
 
