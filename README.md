@@ -116,7 +116,7 @@ synthesis, `make pnr UNITS=...` the layout of single units, `make gates` and
 faults. The team's tools, and which step each one runs, are listed in
 `tools/README.rst`.
 
-On a clean clone with an empty HOME, `.ci/run` passed on this design in 63 minutes limited to six cores (`taskset`, so `nproc` gives 6) of an 8-core machine whose other two cores ran a second CI run. Of that, `make test` took 33 minutes and `make coverage` 19. On two cores (`taskset -c 0,1`, `nproc` gives 2) the run does not fit CI's 120-minute limit (known issues).
+On a clean clone with an empty HOME, `.ci/run` passed on this design in 30 minutes on an 8-core machine that was running layouts and protocol models beside it for part of that time. Of that, `make coverage` took 9 minutes and `make formal` 8. On two cores the run does not fit CI's 120-minute limit (known issues).
 
 ## Measured results
 
@@ -222,10 +222,11 @@ were not repeated, and their figures are those of the previous design
 The design is not named as a release, because `aeg_rqt` has no passing
 layout (known issues). Of the release checks, these were run on this design:
 `.ci/run` on a clean clone, `make formal_faults` for all 13 proofs, `make
-mutant_proofs` for rows 6, 7 and 22, `make planted` with its four deliberate
-test bugs, `make model`, `make synth` on seeds 0 and 1, `make gates` and
-`make xreset` on the seed 0 netlist, `make pnr` of every unit and of the
-whole bridge, and `make equiv ROUTED=1` of the seven units that routed.
+mutant_proofs` for rows 6, 7 and 22, `make planted` with its five deliberate
+test bugs, the message-model runs of `make model`, `make synth` on seeds 0
+and 1, `make gates` and `make xreset` on the seed 0 netlist, `make pnr` of
+every unit and of the whole bridge, and `make equiv ROUTED=1` of the seven
+units that routed.
 
 ## Known issues
 
