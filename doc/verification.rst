@@ -2235,12 +2235,10 @@ of the design under ``$(BUILD)/formal/faults`` and runs the proof on the copy,
 which must fail. The target fails on a proof without a fault, on a fault that
 changes no line or more than one, on a time-out and on any verdict but FAIL.
 
-On this design every one of the 13 proofs failed on its faulted copy. The run
-took 962 s, one proof at a time, on a shared 8-core machine whose load average
-rose from 6 to 38 during the run. The time of each proof is its wall time, including
-the writing of the counterexample trace. ``rfa_row_walk`` reached its failed
-assertion after 139 s and spent the other 689 s writing the trace of the
-full-width rows.
+On this design every one of the 13 proofs failed on its faulted copy, one
+proof at a time, on a shared 8-core machine. The time of each proof is its
+wall time, including the writing of the counterexample trace, and
+``rfa_row_walk``, whose trace holds full-width rows, takes the longest.
 
 The fault of ``rfa_row`` is in the reset of the initialization walk. The base
 case of that proof covers three cycles from reset, all inside the 256-cycle
@@ -2259,11 +2257,11 @@ queue proofs share one fault, as do the two merge proofs.
    * - ``rfa_row``
      - In ``aeg_rfa``, the initialization walk counts as done from reset
      - the helper that the macro row of the watched key equals the shadow row fails at step 1
-     - 64
+     - 32
    * - ``lnk_fifo_tx``
      - In ``aeg_lnk_fifo``, a single pop leaves the read pointer in place
      - ``a_fifo_track_head`` fails at step 5
-     - 2
+     - 1
    * - ``lnk_fifo_rx``
      - The same fault as ``lnk_fifo_tx``
      - ``a_fifo_track_head`` fails at step 4
@@ -2271,35 +2269,35 @@ queue proofs share one fault, as do the two merge proofs.
    * - ``lnk_local``
      - In ``aeg_lnk_local_queue``, a request that passes straight to the home is also queued
      - ``a_local_track_head`` fails at step 5
-     - 2
+     - 1
    * - ``lnk_merge_hom``
      - In ``aeg_rr_pick``, the priority mask is never moved
      - ``a_merge_wait`` fails at step 6
-     - 5
+     - 3
    * - ``lnk_merge_rqt``
      - The same fault as ``lnk_merge_hom``
      - ``a_merge_wait`` fails at step 5
-     - 6
+     - 3
    * - ``lnk_credit``
      - In ``aeg_lnk_tx``, a credit return above the grant is added
      - ``a_credit_max`` fails at step 3
-     - 4
+     - 1
    * - ``hom_blt``
      - In ``aeg_hom_blt``, the search hits every valid holder of the line, not only the tail
      - ``a_blt_rd_pred`` fails at step 3
-     - 11
+     - 5
    * - ``rqt_pool``
      - In ``aeg_rqt_pool``, the read pick may take the writeback pick
      - ``a_pool_distinct`` fails at step 2
-     - 2
+     - 1
    * - ``rfa_arb``
      - In ``aeg_rfa_arb``, a source turns urgent after 12 cycles instead of 6
      - ``a_arb_bound`` fails at step 17
-     - 3
+     - 1
    * - ``hom_id``
      - In ``aeg_hom_arv``, the pick of a read tracker whose tag is idle ignores whether it is live
      - ``a_hid_rd_alloc`` fails at step 4
-     - 30
+     - 15
    * - ``rqt_id``
      - In ``aeg_rqt_pool``, a tracker taken for a back-invalidation stays in the next cycle's free set
      - the helper that keeps valid trackers out of the free set fails at step 2
@@ -2307,7 +2305,7 @@ queue proofs share one fault, as do the two merge proofs.
    * - ``rfa_row_walk``
      - In ``aeg_rfa``, the P1 row never comes from a write buffer entry
      - ``a_row_seen`` fails at step 8
-     - 828
+     - 413
 
 The assertions were also seen to fire in the simulator on faulted copies.
 With the read pointer fault of ``aeg_lnk_fifo``, ``top/random_2s`` failed on
