@@ -118,10 +118,9 @@ ABC's PDR engine when that does not finish within 10 s, so the proofs are
 unbounded.
 
 On this design every row ended proved. The times below are the wall times
-of one run of ``make mutant_proofs`` (17 min 19 s in all) with one proof job
-(``JOBS=1``), beside a run of ``make formal_faults``, on a shared 8-core
-machine whose load average rose from 6 to 38 during the run. In each row exactly one
-partition needed PDR. To show that the set-up can fail, row 8, which a test
+of one run of ``make mutant_proofs`` (5 min 41 s in all) on a shared 8-core
+machine. Rows 6 and 22 each had one partition that needed PDR, and row 7
+had none. To show that the set-up can fail, row 8, which a test
 catches, was proved once with the set-up of row 7 in the same way, and the
 proof failed on the partition of ``err_take`` in ``aeg_lnk``.
 
@@ -138,19 +137,19 @@ proof failed on the partition of ``err_take`` in ``aeg_lnk``.
      - aeg_rqt
      - A one-hot decode is built two bits wider before truncation
      - The extra bits are zero and are cut off by the width of the result.
-     - Proved on ``aeg_rqt``, 1008 partitions, 3 min 2 s
+     - Proved on ``aeg_rqt``, 1008 partitions, 1 min 24 s
    * - 7
      - aeg_lnk
      - The link error code is all ones while no error is reported
      - ``aeg_cfg`` is the only reader and takes the code only with
        ``lnk_err_valid``.
-     - Proved on ``aeg_top``, 939 partitions, 4 min 26 s
+     - Proved on ``aeg_top``, 939 partitions, 59 s
    * - 22
      - aeg_hom
      - A memory write of writeback tracker 48 also marks read tracker 48
      - Read trackers are 0 to 47, so the write is out of range and changes
        nothing.
-     - Proved on ``aeg_hom``, 1168 partitions, 9 min 47 s
+     - Proved on ``aeg_hom``, 1169 partitions, 3 min 18 s
 
 Deliberate test bugs
 --------------------
