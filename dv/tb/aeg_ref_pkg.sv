@@ -915,10 +915,20 @@ package aeg_ref_pkg;
     if (ser_dirty[sock].exists(addr) && ser_dirty[sock][addr]) cov_dirty_replay++;
   endfunction
 
+  // message slots of a socket's transmit ports, kept while a test watches that socket
+  typedef struct {
+    longint cycle;
+    logic [79:0] slot;
+  } sent_slot_t;
+
+  bit slot_watch[MAX_SOCKS] = '{default: 0};
+  sent_slot_t sent_slots[MAX_SOCKS][line_t][$];
+
   // a message slot that a link model took from socket src's transmit port
   function automatic void link_message(int src, logic [79:0] slot);
     line_t addr;
     addr = slot[46:5];
+    if (slot_watch[src]) sent_slots[src][addr].push_back('{cycle, slot});
     if (slot[4:1] == 4'd3 || slot[4:1] == 4'd4) begin
       if (!copy_first[src].exists(addr)) begin
         copy_first[src][addr] = cycle;

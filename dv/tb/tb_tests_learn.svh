@@ -533,41 +533,13 @@
 
   bit after_fill_watch = 0;
   llc_snoop_t s1_llc_snoops[line_t][$];
-  region_report_t s1_reports[line_t][$];
-  int s1_data_left = 0;
 
   always @(posedge sock_clk[1]) begin
-    if (!sock_rst_n[1]) begin
-      s1_data_left = 0;
-    end else begin
-      if (after_fill_watch && g_sock[1].u_sock.llc_snp_valid && g_sock[1].u_sock.llc_snp_ready) begin
-        llc_snoop_t snoop;
-        snoop.cycle = cycle;
-        snoop.opc = g_sock[1].u_sock.llc_snp_opc;
-        s1_llc_snoops[g_sock[1].u_sock.llc_snp_addr].push_back(snoop);
-      end
-      if (link_tx_valid[1][0] && link_tx_ready[1][0]) begin
-        logic [255:0] flit;
-        flit = link_tx_flit[1][0];
-        if (s1_data_left != 0) begin
-          s1_data_left--;
-        end else if (flit[1:0] == 2'd1) begin
-          for (int k = 0; k < 3; k++) begin
-            logic [79:0] slot;
-            slot = flit[2+80*k+:80];
-            if (!slot[0]) continue;
-            if (slot[4:1] inside {OPC_COMP_DATA, OPC_SNP_DATA, OPC_WB_DATA}) s1_data_left += 2;
-            if (after_fill_watch && slot[4:1] inside {OPC_SNP_RSP, OPC_SNP_DATA, OPC_COMP_DATA}) begin
-              region_report_t report;
-              report.cycle = cycle;
-              report.opc = slot[4:1];
-              report.st = slot[67:66];
-              report.present = (slot[4:1] == OPC_COMP_DATA) ? slot[63] : slot[68];
-              s1_reports[slot[46:5]].push_back(report);
-            end
-          end
-        end
-      end
+    if (sock_rst_n[1] && after_fill_watch && g_sock[1].u_sock.llc_snp_valid && g_sock[1].u_sock.llc_snp_ready) begin
+      llc_snoop_t snoop;
+      snoop.cycle = cycle;
+      snoop.opc = g_sock[1].u_sock.llc_snp_opc;
+      s1_llc_snoops[g_sock[1].u_sock.llc_snp_addr].push_back(snoop);
     end
   end
 
@@ -580,10 +552,22 @@
     return count;
   endfunction
 
+  // socket 1's answers for the line on its link since a cycle, from the reference model's record
   function automatic void reports_since(line_t addr, longint from, output region_report_t found[$]);
     found.delete();
-    if (s1_reports.exists(addr))
-      foreach (s1_reports[addr][i]) if (s1_reports[addr][i].cycle >= from) found.push_back(s1_reports[addr][i]);
+    if (!sent_slots[1].exists(addr)) return;
+    foreach (sent_slots[1][addr][i]) begin
+      logic [79:0] slot;
+      region_report_t report;
+      slot = sent_slots[1][addr][i].slot;
+      if (sent_slots[1][addr][i].cycle < from || !(slot[4:1] inside {OPC_SNP_RSP, OPC_SNP_DATA, OPC_COMP_DATA}))
+        continue;
+      report.cycle = sent_slots[1][addr][i].cycle;
+      report.opc = slot[4:1];
+      report.st = slot[67:66];
+      report.present = (slot[4:1] == OPC_COMP_DATA) ? slot[63] : slot[68];
+      found.push_back(report);
+    end
   endfunction
 
   // socket 1's answer to one later snoop of region R from socket 0, against the reference model
@@ -641,6 +625,7 @@
     mem_lat_min = 10;
     mem_lat_max = 10;
     after_fill_watch = 1;
+    slot_watch[1] = 1;
     cases = 0;
     stale_cases = 0;
     stale_list = "";
@@ -733,6 +718,7 @@
       end
     end
     after_fill_watch = 0;
+    slot_watch[1] = 0;
     check_memory(1);
     flush_all();
     check_memory(0);
